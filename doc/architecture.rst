@@ -1,0 +1,130 @@
+Athos-TDEC architecture
+=======================
+
+Athos-TDEC runs P radix-2 sliding-window SISO engines over one block at a
+time. The engines share two extrinsic memories, X and Y, each cut into P banks
+by segment, through a read network and a write network with per-bank queues.
+Blocks are depunctured into a double-buffered channel memory, so the next block
+loads while the current one decodes, and decisions leave from a
+double-buffered output buffer, so a packet drains while the next job decodes.
+The block has one clock and one reset, so there is no clock-domain crossing.
+
+Block diagram
+-------------
+
+::
+
+              APB4                                    irq_o
+               |                                        ^
+        +------v------+  jobs   +-------------+  loaded jobs  +----------------+
+        |  atd_regs   |-------->| atd_in_stage|-------------->| atd_iter_ctrl  |
+        |  queues,    |<--------+ depuncture, |               | halves, stop,  |
+        |  registers  |  status | chan memory |<--release-----| barrier, crc   |
+        +------+------+         +------+------+               +---+-------+----+
+               | table port            | steps, tails             | half  | packet
+        +------v------+         +------v---------------------+    | cfg   | request
+        |  atd_ilv    |-------->|  atd_siso x P              |<---+       |
+        |  two tables | address |  window buffers, ACS,      |            |
+        +-------------+         |  LLR trees, boundary store |            |
+                                +---+--------------------+---+            |
+                                    | reads, writes      | units          |
+                             +------v------+      +------v---------+      |
+                             |  atd_xmem   |      | atd_out_stage  |<-----+
+                             |  X, Y banks |      | output buffer  |---> AXI4-Stream out
+                             |  networks   |      +----------------+
+                             +-------------+
+   AXI4-Stream in ---> atd_in_stage
+
+Units
+-----
+
+================ ==================================================================
+Module           Job
+================ ==================================================================
+atd_regs         APB4 register file, descriptor queue, completion queue, tag map,
+                 table locks, interrupt, abort of queued jobs
+atd_in_stage     stream framing by tag, conditioning, depuncturing, counts,
+                 channel memory (two buffers of P banks) and tail registers
+atd_ilv          two interleaver tables banked by segment, load and validation,
+                 natural and interleaved address generation for every engine
+atd_siso         one engine: window buffers, acquisition, forward and backward
+                 recursion units, LLR trees, extrinsic datapath, boundary store
+atd_xmem         memories X and Y, read network with tagged responses, write
+                 network with per-bank queues and commit counting
+atd_iter_ctrl    per-job sequencing of half-iterations, barrier, stop rules, CRC
+atd_out_stage    output buffer (two halves of P banks) and the output stream
+atd_seg_calc     segment length and active engine count by compare-and-subtract
+================ ==================================================================
+
+RAMs sit behind ``atd_ram_sp`` and ``atd_ram_1r1w``, and the reset synchronizer
+behind ``atd_rst_sync``. Every shared type is in ``atd_pkg``.
+
+Job flow
+--------
+
+A push copies the staged descriptor into the descriptor queue. The input stage
+takes jobs from the queue one at a time, checks the configuration and the
+table, computes the segment length, and loads the job's packet into whichever
+channel buffer is free. It hands each job, loaded or failed, to the iteration
+controller through a two-entry queue, so the order of completion is the order
+of the queue. The iteration controller decodes a loaded job, releases its
+channel buffer, asks the output stage for the packet and sends the status
+record back to the register file.
+
+Unit interfaces
+---------------
+
+All handshakes are valid/ready. Per-engine signals are unpacked arrays indexed
+by engine.
+
+Input stage to iteration controller: ``job_loaded_t`` carries the descriptor,
+the error flags, the channel buffer, the segment length S, the active engine
+count A and the counts. ``chan_release`` returns a buffer once the job's last
+half has read it.
+
+Iteration controller to engines: ``half_start`` is a one-cycle pulse and
+``half_cfg_t`` stays stable until the next pulse. Each engine raises ``done``
+when it has retired its last step and every extrinsic write and output unit it
+issued has been accepted. The half ends when every engine is done and the write
+network has committed K writes. ``half_abort`` stops the engines and flushes the
+network.
+
+Engine to channel memory: the engine reads step offsets of its own bank of the
+buffer in ``half_cfg_t``; data returns ``ChanReadLatency`` cycles later. The
+tail registers of the buffer are read directly.
+
+Engine to interleaver unit: the engine presents a step offset within its
+segment and gets, ``IlvReadLatency`` cycles later, the bank and offset of the
+step's extrinsic entry: its own bank and the same offset in D1, and pi of the
+step in D2.
+
+Engine to network: a read request carries the bank, the offset and a
+``rd_tag_t`` naming the window-buffer entry it fills. Responses return the tag
+and always find their entry free, so the engine accepts every response. A
+write request carries the bank, the offset and the word. X words use the low 10
+bits, Y words add the D2 decision in bit 10.
+
+Engine to output stage: the engine writes one ``out_unit_t`` of sixteen steps
+to its own bank, at the step offset divided by 16. Each bank has one writer.
+
+Neighbouring engines: engine p hands its end-of-segment alpha to engine p+1,
+engine p+1 hands the betas at the starts of its first two windows to engine p,
+and engine p+1 copies the branch inputs of its first window into engine p's
+boundary buffer while it fills that window.
+
+Window schedule
+---------------
+
+Each engine moves windows through five window buffers in a slot rotation of W
+cycles. In slot s window s is filled, the acquisition runs over window s-1 in
+reverse, the forward recursion runs over window s-2 and writes its alphas to
+one of two alpha buffers, and the backward recursion runs over window s-3 and
+produces the extrinsic values. The fifth buffer lets the reads of window s+1
+issue while the responses of window s are still arriving. The rotation stalls as
+a whole when the write network refuses a value.
+
+The add-compare-select loop keeps the selected maximum and the max* correction
+of each state in separate registers. The next step adds metric, correction and
+branch metric through a carry-save stage and computes the candidate difference
+from the same registered operands, so one carry-propagate add closes the loop.
+Metrics are 14 bits with modulo normalization.
