@@ -45,7 +45,7 @@ package atd_pkg;
   localparam int unsigned SoftWidth = 8;
   localparam int unsigned CorrWidth = 2;
   localparam int unsigned CorrIdxWidth = 4;
-  localparam int unsigned AppWidth = MetricWidth;
+  localparam int unsigned AppWidth = MetricWidth + 1;
   localparam int signed StartPenalty = 1024;
   localparam int signed ApriMax = 2 ** (ApriWidth - 1) - 1;
   localparam int signed BoundMax = 2 ** (BoundWidth - 1) - 1;
