@@ -1,0 +1,72 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+FILELIST ?= rtl/atd.f
+WAIVERS := rtl/lint/verilator.vlt
+BUILD := build
+
+# shipped builds of atd_top, each a name and its parameter overrides
+TOP ?= atd_top
+SHIPPED := default engines1
+default_PARAMS :=
+engines1_PARAMS := NUM_ENGINES=1
+
+# any other top is checked once, with PARAMS as its overrides
+ifeq ($(TOP),atd_top)
+BUILDS := $(SHIPPED)
+else
+BUILDS := custom
+custom_PARAMS := $(PARAMS)
+endif
+
+params = $($(1)_PARAMS)
+out = $(BUILD)/$(2)/$(TOP)-$(1)
+
+SLANG_FLAGS := -q -Wunassigned-variable -Wundriven-port -Winferred-latch -Werror
+LATCHES := t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr
+
+# tests
+SEED ?= 1
+JOBS ?= $(shell nproc)
+PYTEST := python3 -m pytest -n auto --maxprocesses=$(JOBS) -p no:cacheprovider -ra $(PYTEST_ARGS)
+export COCOTB_RANDOM_SEED := $(SEED)
+export PYTHONHASHSEED := 0
+export PYTHONDONTWRITEBYTECODE := 1
+export PYTHONPATH := $(CURDIR)
+
+.PHONY: all lint elab test unit clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(call out,$*,lint)
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(call params,$*)) \
+	  -f $(FILELIST) $(WAIVERS) 2>&1 | tee $(call out,$*,lint)/verilator.log
+	slang $(SLANG_FLAGS) --top $(TOP) $(foreach p,$(call params,$*),-G $(p)) \
+	  -f $(FILELIST) 2>&1 | tee $(call out,$*,lint)/slang.log
+
+# read_slang ties undriven signals to x without a word, so slang also runs on its own
+# to report them
+elab_script = read_slang -D SYNTHESIS --top $(TOP) $(foreach p,$(call params,$(1)),-G $(p)) -f $(FILELIST); \
+  hierarchy -check -top $(TOP); proc; flatten; check -assert; select -assert-none $(LATCHES)
+
+# slang ignores a -G name that matches no parameter, so each build is linted first
+elab-%: lint-%
+	@mkdir -p $(call out,$*,elab)
+	TMPDIR=/tmp yosys -q -l $(call out,$*,elab)/yosys.log -p '$(call elab_script,$*)'
+	slang $(SLANG_FLAGS) -D SYNTHESIS --top $(TOP) $(foreach p,$(call params,$*),-G $(p)) \
+	  -f $(FILELIST) 2>&1 | tee $(call out,$*,elab)/slang.log
+
+test:
+	$(PYTEST) dv
+
+unit:
+	$(PYTEST) dv/tests/unit
+
+clean:
+	rm -rf $(BUILD)

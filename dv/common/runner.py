@@ -1,0 +1,81 @@
+import json
+import os
+import re
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+FILELIST = REPO / "rtl" / "atd.f"
+WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
+BUILD = REPO / "build"
+
+BUILD_ARGS = ["--assert", "--x-initial", "unique"]
+
+
+def read_filelist(path=FILELIST):
+    includes = []
+    sources = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("+incdir+"):
+            includes += [REPO / d for d in line[len("+incdir+") :].split("+") if d]
+        elif line.startswith(("+", "-")):
+            raise ValueError(f"{path}: unsupported entry '{line}'")
+        else:
+            sources.append(REPO / line)
+    return includes, sources
+
+
+def sim_parameters():
+    return json.loads(os.environ.get("ATD_PARAMETERS", "{}"))
+
+
+def run_cocotb(test_file, toplevel, parameters=None, sources=None, testcase=None, build_args=()):
+    test_path = Path(test_file).resolve()
+    parameters = dict(parameters or {})
+    includes, listed = read_filelist()
+    sources = listed if sources is None else [REPO / source for source in sources]
+
+    # one folder per test and parameter set, so parallel workers never share a build
+    key = "_".join(f"{name}{value}" for name, value in parameters.items())
+    parts = [test_path.parent.name, test_path.stem.removeprefix("test_"), testcase, key]
+    build_dir = BUILD / re.sub(r"[^\w.=-]", "_", "-".join(part for part in parts if part))
+
+    # the simulator imports the test module from the search path handed down by the runner
+    if str(test_path.parent) not in sys.path:
+        sys.path.insert(0, str(test_path.parent))
+
+    seed = os.environ.get("COCOTB_RANDOM_SEED", "1")
+    waves = os.environ.get("WAVES", "0") == "1"
+
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[WAIVERS, *sources],
+        includes=includes,
+        hdl_toplevel=toplevel,
+        parameters=parameters,
+        build_args=[*BUILD_ARGS, *build_args],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=waves,
+    )
+    results = runner.test(
+        test_module=test_path.stem,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"ATD_PARAMETERS": json.dumps(parameters)},
+        waves=waves,
+    )
+
+    # a module whose tests were all filtered out or failed to load must not pass
+    total, failed = get_results(results)
+    assert total > 0, f"{test_path.name} ran no cocotb test on {toplevel}"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed on {toplevel}"

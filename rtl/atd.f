@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/pkg/atd_pkg.sv
+rtl/wrap/atd_ram_sp.sv
+rtl/wrap/atd_ram_1r1w.sv
+rtl/wrap/atd_rst_sync.sv
+rtl/common/atd_fifo.sv
+rtl/common/atd_rr_arb.sv
+rtl/ctrl/atd_seg_calc.sv

@@ -1,0 +1,38 @@
+module atd_ram_1r1w #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32
+) (
+    input  logic                     clk_i,
+    input  logic                     we_i,
+    input  logic [$clog2(Depth)-1:0] waddr_i,
+    input  logic [        Width-1:0] wdata_i,
+    input  logic                     re_i,
+    input  logic [$clog2(Depth)-1:0] raddr_i,
+    output logic [        Width-1:0] rdata_o
+);
+
+`ifdef ATD_ASAP7_MACROS
+
+  // no asap7 macro is mapped yet, so stop the build instead of falling back to flops
+  $fatal(1, "atd_ram_1r1w: ATD_ASAP7_MACROS is defined but no macro mapping exists");
+
+`else
+
+  logic [Width-1:0] mem_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      mem_q[waddr_i] <= wdata_i;
+    end
+  end
+
+  // a read of the address written in the same cycle returns the old word
+  always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      rdata_o <= mem_q[raddr_i];
+    end
+  end
+
+`endif
+
+endmodule
