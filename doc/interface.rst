@@ -74,8 +74,9 @@ Polynomials
 
 Each job carries a feedback polynomial g0 and a feedforward polynomial g1, each
 five bits, where bit i is the coefficient of D^i. g0 must have bits 0 and 4 set.
-For example the pair written as octal (31, 27) in the usual notation is g0 =
-0b11001 and g1 = 0b10111, with the first octal digit's top bit as D^0.
+For example the pair written as octal (31, 27) in the usual notation, with the
+first octal digit's top bit as D^0, is g0 = 0b10011 (1 + D + D^4) and g1 =
+0b11101 (1 + D^2 + D^3 + D^4).
 Here the encoder state is four bits, bit 0 the newest register value.
 
 Encoder
@@ -182,7 +183,8 @@ max*
 ``maxstar(p, q)``: d = wrap(p - q); m = p if d >= 0, else q; the result is
 wrap(m + corr(min(|d|, 15))). For the log-MAP algorithm corr is the table
 below, round(4 * ln(1 + exp(-d/4))). For max-log corr is 0. The algorithm is a
-field of each job. ``maxstar`` is symmetric in its operands.
+field of each job. ``maxstar`` is symmetric in its operands whenever
+\|wrap(p - q)\| < 8192, which the spread bound below guarantees.
 
 ===== == == == == == == == == == ===== ==
 d     0  1  2  3  4  5  6  7  8  9..15
@@ -323,8 +325,10 @@ register R starts at I and takes the decisions in order k = 0 .. K-1::
     R = (R << 1) & (2^d - 1)
     if f: R = R xor P
 
-The CRC passes when R = 0 after the last bit. The status always reports the
-result of the job's final decisions when crc_en is set, and 0 otherwise.
+The CRC passes when R = 0 after the last bit. Bits of crc_poly and crc_init at
+and above d are ignored. The status field crc_pass reports R = 0 for the job's
+final decisions whether or not an APP of that half is 0. It is 0 when crc_en is
+clear and for a job that ends aborted or with an error.
 
 Jobs
 ----
@@ -332,7 +336,8 @@ Jobs
 Descriptor
 ~~~~~~~~~~
 
-The host writes DESC0 to DESC5 and then writes PUSH. Reserved bits must be 0.
+The host writes DESC0 to DESC5 and then writes PUSH. Reserved bits, including
+DESC3[31:16], are ignored and cause no configuration error.
 
 ========= ======= ================== =====================================================
 Word      Bits    Field              Meaning
@@ -379,27 +384,38 @@ has the same tag, or when the tag is reserved (see below). A push in the same
 cycle as the completion of a job with the same tag is refused.
 
 Jobs are taken by the input stage, decoded and completed in push order. The
-one exception is abort, which completes a queued or loading job at once.
+one exception is abort, which completes a queued, loading or loaded job at
+once. A job leaves the descriptor queue when the input stage takes it, so the
+16 entries do not include the job whose packet is awaited.
 
 A tag is reserved when its job ends without having taken its whole packet
-(configuration error, table error, or abort before its last input beat). The
-reservation ends when the input stage discards a beat with that TID and TLAST
-set, or when the host writes the tag to TAG_RELEASE.
+(configuration error, table error, or abort before its last input beat). For a
+job with a configuration or table error the reservation starts when the input
+stage takes the job from the queue. The reservation ends when the input stage
+discards a beat with that TID and TLAST set, or when the host writes the tag
+to TAG_RELEASE.
 
 Abort
 ~~~~~
 
 A write of a tag to ABORT aborts the unfinished job with that tag:
 
-* a queued job, or one whose packet is being loaded, completes at once with
-  result aborted, 0 halves, and takes no further input;
+* a queued job completes at once with result aborted, 0 halves and counts of
+  0;
+* a job whose packet is being loaded completes at once with result aborted, 0
+  halves, the counts of the LLRs received so far, no fill and length_error 0,
+  and takes no further input;
+* a job whose packet is loaded but whose first half has not started completes
+  at once with result aborted, 0 halves, and the counts and length_error of
+  its packet;
 * a decoding job stops at the current half, sends no packet, and completes
   with result aborted and the number of halves completed before the abort;
 * a job whose last half has ended is not affected. Its packet and status
   complete normally.
 
 A tag that names no unfinished job has no effect, and so does an abort in the
-same cycle as the job's completion.
+same cycle as the job's completion. An abort of a job that the input stage has
+taken with a configuration or table error has no effect.
 
 Status record
 ~~~~~~~~~~~~~
@@ -443,8 +459,8 @@ Offset  Name           Access Reset        Description
                                            [2] TBL_DONE, a table load closed
 0x010   IRQ_ENABLE     RW     0            [2:0] enables of the IRQ_STATUS causes
 0x014   ABORT          WO     -            [7:0] tag to abort
-0x018   STRAY_COUNT    RW     0            discarded stray beats, saturating; any write
-                                           clears it
+0x018   STRAY_COUNT    RW     0            discarded stray beats, saturating at
+                                           2^32 - 1; any write clears it
 0x01C   TAG_RELEASE    WO     -            [7:0] tag whose reservation ends
 0x020   DESC0..DESC5   RW     0            descriptor staging, 0x020 to 0x034
 0x040   PUSH           WO     -            push the staged descriptor
@@ -509,14 +525,17 @@ Within the packet, a beat with TUSER low and TID = T continues it, and any
 other beat with TUSER low is a stray. The packet ends at the first of:
 
 * the beat that holds LLR N-1. If that beat lacks TLAST the length error is
-  set, and later beats are discarded as strays up to a beat with TLAST or
-  TUSER high; a beat with TUSER high is offered to the next job.
+  set, and later beats are discarded as strays, whatever their TID, up to and
+  including a beat with TLAST. A beat with TUSER high ends the discard first
+  and is offered to the next job.
 * a beat with TLAST before LLR N-1: the remaining LLRs are filled with 0,
   counted as erased, and the length error is set.
-* a beat with TUSER high: the same fill and length error, and the beat is then
-  offered to the next job.
+* a beat with TUSER high, whatever its TID and including J's own tag: the same
+  fill and length error, and the beat is then offered to the next job.
 
-Stray beats are counted in STRAY_COUNT and raise STRAY. After reset the stage
+Stray beats are counted in STRAY_COUNT and raise STRAY. While no job is
+waiting for its packet (the queue is empty, or both channel buffers are in
+use), ``s_axis_tready_o`` is low and no beat is taken. After reset the stage
 discards beats until a first beat. The input stream has no effect on a job
 that has been taken from the queue with an error.
 
