@@ -1,0 +1,249 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .fixed import decode
+from .job import Job, Params, Status, config_error
+from .stream import LANES, Beat, condition, depuncture, llr_count, output_beats, unpack_lanes
+
+QUEUE_DEPTH = 16
+STRAY_COUNT_MAX = (1 << 32) - 1
+
+
+@dataclass
+class _Table:
+    valid: bool = False
+    error: bool = False
+    length: int = 0
+    pi: np.ndarray | None = None
+
+
+@dataclass
+class _Load:
+    job: Job
+    pi: np.ndarray
+    count: int
+    values: list = field(default_factory=list)
+    started: bool = False
+
+
+@dataclass
+class _Pending:
+    job: Job
+    status: Status
+    pi: np.ndarray | None = None
+    llrs: np.ndarray | None = None
+    aborted_halves: int | None = None
+
+
+class AtdModel:
+    def __init__(self, params: Params, hold_when_idle: bool = True):
+        self.params = params
+        self.hold_when_idle = hold_when_idle
+        self.reset()
+
+    def reset(self):
+        self.tables = [_Table(), _Table()]
+        self.queue: deque[Job] = deque()
+        self.loading: _Load | None = None
+        self.pending: list[_Pending] = []
+        self.reserved: set[int] = set()
+        self.draining = False
+        self.backlog: deque[Beat] = deque()
+        self.stray_count = 0
+        self.irq_stray = False
+        self.irq_table_done = False
+        self.expected_packets: list[list[Beat]] = []
+        self.expected_status: list[tuple[int, int]] = []
+        self.completed: list[Status] = []
+        self.decoded: list[tuple[int, object]] = []
+
+    # tables
+
+    def _named_tables(self) -> set[int]:
+        jobs = list(self.queue) + [entry.job for entry in self.pending]
+        if self.loading is not None:
+            jobs.append(self.loading.job)
+        return {job.table_sel for job in jobs}
+
+    def load_table(self, sel: int, pi: np.ndarray) -> bool:
+        pi = np.asarray(pi, dtype=np.int64)
+        if sel in self._named_tables() or not 40 <= len(pi) <= self.params.max_block_len:
+            return False
+        entries = pi & 0xFFFF
+        valid = bool(np.all(entries < len(pi))) and len(np.unique(entries)) == len(pi)
+        self.tables[sel] = _Table(valid=valid, error=not valid, length=len(pi), pi=entries.copy())
+        self.irq_table_done = True
+        return True
+
+    def tbl_status(self) -> int:
+        locked = self._named_tables()
+        word = 0
+        for sel, table in enumerate(self.tables):
+            word |= int(table.valid) << sel
+            word |= int(sel in locked) << (4 + sel)
+            word |= int(table.error) << (6 + sel)
+        return word
+
+    # jobs
+
+    def unfinished_tags(self) -> set[int]:
+        tags = {job.tag for job in self.queue} | {entry.job.tag for entry in self.pending}
+        if self.loading is not None:
+            tags.add(self.loading.job.tag)
+        return tags
+
+    def push(self, job: Job) -> bool:
+        job = job.as_seen()
+        if len(self.queue) >= QUEUE_DEPTH or job.tag in self.unfinished_tags() or job.tag in self.reserved:
+            return False
+        self.queue.append(job)
+        self._take()
+        self._feed()
+        return True
+
+    def release(self, tag: int):
+        self.reserved.discard(tag & 0xFF)
+
+    def abort(self, tag: int, halves: int = 0):
+        tag &= 0xFF
+        for job in self.queue:
+            if job.tag == tag:
+                self.queue.remove(job)
+                self.reserved.add(tag)
+                self._complete(Status(tag, Status.ABORTED))
+                return
+        if self.loading is not None and self.loading.job.tag == tag:
+            load = self.loading
+            self.loading = None
+            taken = np.array(load.values, dtype=np.int64)
+            _, saturated, erased = condition(taken, load.job.rescale, self.params.llr_width)
+            self.reserved.add(tag)
+            self._complete(Status(tag, Status.ABORTED, saturated=saturated, erased=erased))
+            self._take()
+            self._feed()
+            return
+        for entry in self.pending:
+            if entry.job.tag == tag and entry.llrs is not None:
+                entry.aborted_halves = halves
+
+    def _take(self):
+        while self.loading is None and self.queue:
+            job = self.queue.popleft()
+            table = self.tables[job.table_sel]
+            if config_error(job, self.params):
+                self._fail(job, Status.CONFIG_ERROR)
+            elif not table.valid or table.length != job.block_len:
+                self._fail(job, Status.TABLE_ERROR)
+            else:
+                self.loading = _Load(job, table.pi.copy(), llr_count(job))
+
+    def _fail(self, job: Job, result: int):
+        # reserved from the moment the input stage rejects the job, so a packet that is discarded
+        # before the job completes still ends the reservation
+        self.reserved.add(job.tag)
+        self.pending.append(_Pending(job, Status(job.tag, result)))
+
+    def _complete(self, status: Status, packet: list[Beat] | None = None):
+        self.completed.append(status)
+        self.expected_status.append(status.words())
+        self.expected_packets.append(packet or [])
+
+    # input stream
+
+    def input_beats(self, beats: list[Beat]):
+        self.backlog.extend(beats)
+        self._feed()
+
+    def _feed(self):
+        while self.backlog:
+            if not self._offer(self.backlog[0]):
+                break
+            self.backlog.popleft()
+
+    def _stray(self, beat: Beat):
+        self.stray_count = min(self.stray_count + 1, STRAY_COUNT_MAX)
+        self.irq_stray = True
+        if beat.tlast:
+            self.reserved.discard(beat.tid)
+
+    def _offer(self, beat: Beat) -> bool:
+        if self.draining:
+            if not beat.tuser:
+                self._stray(beat)
+                self.draining = not beat.tlast
+                return True
+            self.draining = False
+
+        self._take()
+        load = self.loading
+        if load is None:
+            if self.hold_when_idle:
+                return False
+            self._stray(beat)
+            return True
+
+        if not load.started:
+            if beat.tuser and beat.tid == load.job.tag:
+                load.started = True
+                self._append(load, beat)
+            elif beat.tuser and any(job.tag == beat.tid for job in self.queue):
+                self._finish(load, lost=True)
+                return self._offer(beat)
+            else:
+                self._stray(beat)
+            return True
+
+        if beat.tuser:
+            self._finish(load, length_error=True)
+            return self._offer(beat)
+        if beat.tid != load.job.tag:
+            self._stray(beat)
+            return True
+        self._append(load, beat)
+        return True
+
+    def _append(self, load: _Load, beat: Beat):
+        lanes = unpack_lanes(beat.tdata)
+        wanted = min(LANES, load.count - len(load.values))
+        load.values.extend(int(value) for value in lanes[:wanted])
+        if len(load.values) == load.count:
+            self._finish(load, length_error=not beat.tlast)
+            self.draining = not beat.tlast
+        elif beat.tlast:
+            self._finish(load, length_error=True)
+
+    def _finish(self, load: _Load, length_error: bool = False, lost: bool = False):
+        job = load.job
+        self.loading = None
+        received = np.array(load.values if not lost else [], dtype=np.int64)
+        y, saturated, erased = condition(received, job.rescale, self.params.llr_width)
+        filled = load.count - len(received)
+        llrs = np.concatenate([y, np.zeros(filled, dtype=np.int64)])
+        status = Status(job.tag, Status.CAP, length_error=length_error or lost, saturated=saturated, erased=erased + filled)
+        self.pending.append(_Pending(job, status, load.pi, llrs))
+        self._take()
+
+    # decoding
+
+    def run(self) -> None:
+        while self.pending:
+            entry = self.pending.pop(0)
+            status = entry.status
+            if entry.llrs is None:
+                self._complete(status)
+                continue
+            if entry.aborted_halves is not None:
+                status.result = Status.ABORTED
+                status.halves = entry.aborted_halves
+                self._complete(status)
+                continue
+            job = entry.job
+            result = decode(job, depuncture(entry.llrs, job), entry.pi, self.params)
+            self.decoded.append((job.tag, result))
+            status.result = result.result
+            status.halves = result.halves
+            status.crc_pass = result.crc_pass
+            soft = result.soft if job.soft_en else None
+            self._complete(status, output_beats(result.hard, soft, job.tag))

@@ -1,0 +1,280 @@
+import numpy as np
+import pytest
+from model_blocks import make_block
+
+from atd_model import AtdModel, Beat, Job, Params, Status, condition, config_error, decode, depuncture, llr_count, output_beats, pack_beats
+
+PARAMS = Params()
+LENGTH = 200
+
+
+@pytest.fixture
+def rng():
+    return np.random.default_rng(2024)
+
+
+@pytest.fixture
+def model(rng):
+    top = AtdModel(PARAMS)
+    top.pi = np.asarray(rng.permutation(LENGTH))
+    assert top.load_table(0, top.pi)
+    return top
+
+
+def stimulus(model, rng, tag, sigma=0.6, **fields):
+    job = Job(block_len=LENGTH, tag=tag, stab_en=True, iter_cap=3, **fields)
+    u, _, v, _ = make_block(job, rng, sigma=sigma, pi=model.pi)
+    return job, u, v
+
+
+def expected(job, v, pi, fill=0):
+    received = v[: len(v) - fill] if fill else v
+    y, saturated, erased = condition(received, job.rescale, PARAMS.llr_width)
+    y = np.concatenate([y, np.zeros(fill, dtype=np.int64)])
+    result = decode(job, depuncture(y, job), pi, PARAMS)
+    return result, saturated, erased + fill
+
+
+def status_of(model, index):
+    return Status.from_words(*model.expected_status[index])
+
+
+def test_normal_job_status_and_packet(model, rng):
+    job, u, v = stimulus(model, rng, 5, soft_en=True, rescale=1)
+    v[3] = 0
+    assert model.push(job)
+    model.input_beats(pack_beats(v, 5))
+    model.run()
+    result, saturated, erased = expected(job, v, model.pi)
+    assert saturated > 0 and erased >= 1
+    assert model.expected_status == [
+        Status(5, result.result, False, result.halves, False, saturated, erased).words()
+    ]
+    assert model.expected_packets == [output_beats(result.hard, result.soft, 5)]
+    assert np.array_equal(result.hard, u)
+    assert model.stray_count == 0
+
+
+def test_lost_tlast_drains_to_the_next_tlast(model, rng):
+    first, _, v1 = stimulus(model, rng, 1)
+    second, _, v2 = stimulus(model, rng, 2)
+    assert model.push(first) and model.push(second)
+    beats = pack_beats(v1, 1)
+    beats[-1] = Beat(beats[-1].tdata, 1, 0, 0)
+    model.input_beats(beats + [Beat(0, 1, 0, 0), Beat(0, 9, 0, 1)] + pack_beats(v2, 2))
+    model.run()
+    assert model.stray_count == 2
+    one, two = status_of(model, 0), status_of(model, 1)
+    assert (one.tag, one.length_error, two.tag, two.length_error) == (1, True, 2, False)
+    assert model.expected_packets[0] == output_beats(expected(first, v1, model.pi)[0].hard, None, 1)
+    assert model.expected_packets[1] == output_beats(expected(second, v2, model.pi)[0].hard, None, 2)
+
+
+def test_lost_tlast_followed_by_a_first_beat(model, rng):
+    first, _, v1 = stimulus(model, rng, 1)
+    second, _, v2 = stimulus(model, rng, 2)
+    assert model.push(first) and model.push(second)
+    beats = pack_beats(v1, 1)
+    beats[-1] = Beat(beats[-1].tdata, 1, 0, 0)
+    model.input_beats(beats + pack_beats(v2, 2))
+    model.run()
+    assert model.stray_count == 0
+    assert [status_of(model, i).length_error for i in (0, 1)] == [True, False]
+
+
+def test_early_tlast_fills_erasures(model, rng):
+    job, _, v = stimulus(model, rng, 3, sigma=0.4)
+    count = llr_count(job)
+    assert model.push(job)
+    beats = pack_beats(v, 3)[:-3]
+    beats[-1] = Beat(beats[-1].tdata, 3, 0, 1)
+    model.input_beats(beats)
+    model.run()
+    fill = count - 16 * len(beats)
+    result, saturated, erased = expected(job, v, model.pi, fill=fill)
+    status = status_of(model, 0)
+    assert status == Status(3, result.result, True, result.halves, False, saturated, erased)
+    assert status.erased >= fill
+    assert model.expected_packets == [output_beats(result.hard, None, 3)]
+
+
+def test_first_beat_ends_a_packet_early(model, rng):
+    first, _, v1 = stimulus(model, rng, 1)
+    second, _, v2 = stimulus(model, rng, 2)
+    assert model.push(first) and model.push(second)
+    beats = pack_beats(v1, 1)
+    model.input_beats(beats[:5] + pack_beats(v2, 2))
+    model.run()
+    fill = llr_count(first) - 80
+    assert status_of(model, 0).erased == expected(first, v1, model.pi, fill=fill)[2]
+    assert [status_of(model, i).length_error for i in (0, 1)] == [True, False]
+    assert model.stray_count == 0
+
+
+def test_lost_packet_loads_an_erased_block(model, rng):
+    first, _, _ = stimulus(model, rng, 1)
+    second, u2, v2 = stimulus(model, rng, 2)
+    assert model.push(first) and model.push(second)
+    model.input_beats(pack_beats(v2, 2))
+    model.run()
+    lost, good = status_of(model, 0), status_of(model, 1)
+    assert lost == Status(1, Status.CAP, True, 7, False, 0, llr_count(first))
+    assert len(model.expected_packets[0]) == 2 and not any(b.tdata for b in model.expected_packets[0])
+    assert (good.result, good.length_error) == (Status.CONVERGED, False)
+    assert model.expected_packets[1] == output_beats(u2, None, 2)
+
+
+def test_stray_beats_are_counted_and_skipped(model, rng):
+    job, u, v = stimulus(model, rng, 4)
+    assert model.push(job)
+    beats = pack_beats(v, 4)
+    noise = [Beat(123, 77, 1, 0), Beat(5, 4, 0, 0), Beat(6, 77, 0, 1)]
+    model.input_beats(noise + beats[:2] + [Beat(7, 8, 0, 0)] + beats[2:])
+    model.run()
+    assert model.stray_count == 4
+    assert model.irq_stray
+    assert status_of(model, 0).length_error is False
+    assert model.expected_packets == [output_beats(u, None, 4)]
+
+
+def test_config_error_completes_in_turn_and_reserves_its_tag(model, rng):
+    good, _, v = stimulus(model, rng, 1)
+    bad = Job(block_len=LENGTH, tag=2, ext_scale=0)
+    assert config_error(bad, PARAMS)
+    assert model.push(good) and model.push(bad)
+    model.input_beats(pack_beats(v, 1))
+    assert model.expected_status == []
+    model.run()
+    assert [status_of(model, i).tag for i in (0, 1)] == [1, 2]
+    assert status_of(model, 1) == Status(2, Status.CONFIG_ERROR)
+    assert [len(packet) > 0 for packet in model.expected_packets] == [True, False]
+
+    # the discarded packet of the failed job ends the reservation once a job is waiting
+    assert not model.push(bad.replace(ext_scale=16))
+    model.input_beats([Beat(0, 2, 1, 0), Beat(0, 2, 0, 1)])
+    assert model.stray_count == 0
+    assert model.push(Job(block_len=LENGTH, tag=3))
+    assert model.stray_count == 2
+    assert model.push(bad.replace(ext_scale=16))
+
+
+def test_idle_stage_can_discard_instead_of_holding(rng):
+    model = AtdModel(PARAMS, hold_when_idle=False)
+    assert model.push(Job(block_len=LENGTH, tag=2, iter_cap=0))
+    model.input_beats([Beat(0, 2, 1, 0), Beat(0, 2, 0, 1)])
+    assert model.stray_count == 2
+    assert model.reserved == set()
+
+
+def test_tag_release_and_table_error(model, rng):
+    wrong = Job(block_len=LENGTH + 1, tag=6)
+    assert model.push(wrong)
+    model.run()
+    assert status_of(model, 0) == Status(6, Status.TABLE_ERROR)
+    assert not model.push(wrong.replace(block_len=LENGTH))
+    model.release(6)
+    assert model.push(wrong.replace(block_len=LENGTH))
+    assert not model.push(wrong.replace(block_len=LENGTH))
+
+
+def test_abort_of_queued_and_loading_jobs(model, rng):
+    first, _, v1 = stimulus(model, rng, 1)
+    second, _, v2 = stimulus(model, rng, 2)
+    third, _, v3 = stimulus(model, rng, 3)
+    assert model.push(first) and model.push(second) and model.push(third)
+    model.abort(2)
+    assert model.expected_status == [Status(2, Status.ABORTED).words()]
+
+    model.input_beats(pack_beats(v1, 1)[:2])
+    model.abort(1)
+    received = v1[:32]
+    _, saturated, erased = condition(received, 0, 8)
+    assert status_of(model, 1) == Status(1, Status.ABORTED, False, 0, False, saturated, erased)
+
+    model.input_beats(pack_beats(v1, 1)[2:] + pack_beats(v2, 2) + pack_beats(v3, 3))
+    model.run()
+    assert status_of(model, 2).tag == 3 and status_of(model, 2).result == Status.CONVERGED
+    assert model.reserved == set()
+    assert model.stray_count == len(pack_beats(v1, 1)) - 2 + len(pack_beats(v2, 2))
+
+
+def test_abort_during_decoding_sends_no_packet(model, rng):
+    job, _, v = stimulus(model, rng, 1)
+    assert model.push(job)
+    model.input_beats(pack_beats(v, 1))
+    model.abort(1, halves=2)
+    model.run()
+    assert status_of(model, 0).result == Status.ABORTED and status_of(model, 0).halves == 2
+    assert model.expected_packets == [[]]
+    assert model.push(job)
+
+
+def test_push_refusals(model):
+    jobs = [Job(block_len=LENGTH, tag=tag) for tag in range(18)]
+    assert all(model.push(job) for job in jobs[:17])
+    assert not model.push(jobs[17])
+    assert not model.push(jobs[3].replace(block_len=300))
+
+
+def test_table_load_rules(model):
+    assert not model.load_table(1, np.arange(39))
+    assert not model.load_table(1, np.arange(PARAMS.max_block_len + 1))
+    assert model.load_table(1, np.array([0] * 40))
+    assert model.tbl_status() == 0b10_00_00_01
+    assert model.load_table(1, np.arange(1, 41))
+    assert model.tbl_status() == 0b10_00_00_01
+    assert model.load_table(1, np.arange(40)[::-1])
+    assert model.tbl_status() == 0b00_00_00_11
+    assert model.push(Job(block_len=40, table_sel=1, tag=1))
+    assert model.tbl_status() == 0b00_10_00_11
+    assert not model.load_table(1, np.arange(40))
+    assert model.load_table(0, np.arange(40))
+
+
+def test_held_beats_wait_for_a_push(model, rng):
+    job, u, v = stimulus(model, rng, 8)
+    model.input_beats(pack_beats(v, 8))
+    assert model.stray_count == 0
+    assert model.push(job)
+    model.run()
+    assert model.expected_packets == [output_beats(u, None, 8)]
+
+
+def test_status_word_packing():
+    status = Status(0xAB, Status.CAP, True, 13, True, 0x1234, 0xBEEF)
+    assert status.words() == (0xAB | 1 << 8 | 1 << 11 | 13 << 12 | 1 << 18, 0xBEEF1234)
+    assert Status(7, Status.CONVERGED, halves=5).words() == (7 | 5 << 12 | 1 << 17, 0)
+    assert Status(1, Status.TABLE_ERROR).words() == (1 | 4 << 8, 0)
+    assert Status.from_words(*status.words()) == status
+
+
+def test_descriptor_words():
+    job = Job(
+        block_len=6144, terminated=True, g0=0b11001, g1=0b10111, table_sel=1, iter_cap=8, algorithm=1,
+        ext_scale=11, rescale=-3, soft_en=True, stab_en=False, crc_en=True, crc_degree=24,
+        punct_period=16, punct_mask=0xABCD_1234_5678, crc_poly=0x864CFB, crc_init=0x123, tag=0x5C,
+    )
+    words = job.desc_words()
+    assert words == [
+        6144 | 1 << 15 | 0b11001 << 16 | 0b10111 << 21 | 1 << 26 | 8 << 27 | 1 << 31,
+        11 | 0b101 << 5 | 1 << 8 | 1 << 10 | 24 << 11 | 15 << 17 | 0x5C << 24,
+        0x1234_5678,
+        0xABCD,
+        0x864CFB,
+        0x123,
+    ]
+    assert Job.from_words(words) == job
+
+
+def test_configuration_errors():
+    good = Job(block_len=40)
+    assert not config_error(good, PARAMS)
+    for change in [
+        dict(block_len=39), dict(block_len=16385), dict(g0=0b10010), dict(g0=0b00011), dict(punct_mask=0b111000),
+        dict(ext_scale=0), dict(ext_scale=17), dict(iter_cap=0), dict(rescale=-4), dict(crc_en=True, crc_degree=7),
+        dict(crc_en=True, crc_degree=33),
+    ]:
+        assert config_error(good.replace(**change), PARAMS), change
+    assert not config_error(good.replace(crc_degree=7), PARAMS)
+    assert not config_error(good.replace(punct_period=2, punct_mask=0b111000), PARAMS)
+    assert config_error(good.replace(block_len=1024), Params(max_block_len=512))
