@@ -535,7 +535,8 @@ other beat with TUSER low is a stray. The packet ends at the first of:
 
 Stray beats are counted in STRAY_COUNT and raise STRAY. While no job is
 waiting for its packet (the queue is empty, or both channel buffers are in
-use), ``s_axis_tready_o`` is low and no beat is taken. After reset the stage
+use), a beat with TUSER high is held, with ``s_axis_tready_o`` low, until the
+next job is taken, and any other beat is a stray. After reset the stage
 discards beats until a first beat. The input stream has no effect on a job
 that has been taken from the queue with an error.
 
