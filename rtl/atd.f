@@ -6,3 +6,9 @@ rtl/wrap/atd_rst_sync.sv
 rtl/common/atd_fifo.sv
 rtl/common/atd_rr_arb.sv
 rtl/ctrl/atd_seg_calc.sv
+rtl/in/atd_in_cond.sv
+rtl/in/atd_in_len.sv
+rtl/in/atd_in_frame.sv
+rtl/in/atd_depuncture.sv
+rtl/in/atd_chan_mem.sv
+rtl/in/atd_in_stage.sv
