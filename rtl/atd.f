@@ -12,3 +12,9 @@ rtl/in/atd_in_frame.sv
 rtl/in/atd_depuncture.sv
 rtl/in/atd_chan_mem.sv
 rtl/in/atd_in_stage.sv
+rtl/ilv/atd_ilv_load.sv
+rtl/ilv/atd_ilv.sv
+rtl/xmem/atd_xmem_bank.sv
+rtl/xmem/atd_xmem_rd_net.sv
+rtl/xmem/atd_xmem_wr_net.sv
+rtl/xmem/atd_xmem.sv

@@ -1,0 +1,199 @@
+module atd_xmem_wr_net
+  import atd_pkg::*;
+#(
+    parameter  int unsigned NumEngines = 8,
+    parameter  int unsigned BankDepth  = 2048,
+    parameter  int unsigned ReqDepth   = 4,
+    localparam int unsigned AddrWidth  = $clog2(BankDepth)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  logic                        abort_i,
+    input  logic       [NumEngines-1:0] req_valid_i,
+    output logic       [NumEngines-1:0] req_ready_o,
+    input  mem_addr_t                   req_addr_i    [NumEngines],
+    input  ext_word_t                   req_data_i    [NumEngines],
+    output logic       [NumEngines-1:0] bank_en_o,
+    output logic       [ AddrWidth-1:0] bank_addr_o   [NumEngines],
+    output ext_word_t                   bank_data_o   [NumEngines],
+    output block_len_t                  commit_count_o,
+    output logic                        idle_o
+);
+
+  `include "atd_assert.svh"
+
+  localparam int unsigned P = NumEngines;
+  localparam int unsigned EngineSelWidth = P > 1 ? $clog2(P) : 1;
+  localparam int unsigned QueueCountWidth = $clog2(ReqDepth + 1);
+  localparam int unsigned EntryWidth = ApriWidth + 1 + AddrWidth;
+
+  typedef logic [AddrWidth-1:0] bank_addr_t;
+
+  typedef struct packed {
+    ext_word_t  data;
+    bank_addr_t offset;
+  } wr_entry_t;
+
+  // queues, indexed [engine][bank]
+  logic [P-1:0][P-1:0] req_hit;
+  logic [P-1:0][P-1:0] voq_push;
+  logic [P-1:0][P-1:0] voq_ready;
+  logic [P-1:0][P-1:0] voq_valid;
+  logic [P-1:0][P-1:0] voq_pop;
+  wr_entry_t voq_data[P][P];
+  logic [QueueCountWidth-1:0] voq_count[P][P];
+
+  // arbitration, indexed [bank][engine]
+  logic [P-1:0][P-1:0] bank_req;
+  logic [P-1:0][P-1:0] bank_grant;
+  logic [EngineSelWidth-1:0] bank_grant_idx[P];
+  logic [P-1:0] bank_grant_valid;
+  wr_entry_t bank_entry[P];
+
+  // commit stage
+  logic [P-1:0] cmt_valid_q;
+  bank_addr_t cmt_addr_q[P];
+  ext_word_t cmt_data_q[P];
+  block_len_t commit_count_d, commit_count_q;
+
+  for (genvar e = 0; e < P; e++) begin : gen_engine
+    for (genvar b = 0; b < P; b++) begin : gen_voq
+      wr_entry_t entry;
+
+      assign req_hit[e][b] = req_addr_i[e].bank == bank_t'(b);
+      assign voq_push[e][b] = req_valid_i[e] && req_hit[e][b];
+      assign entry.data = req_data_i[e];
+      assign entry.offset = req_addr_i[e].offset[AddrWidth-1:0];
+
+      atd_fifo #(
+          .Width(EntryWidth),
+          .Depth(ReqDepth)
+      ) u_voq (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .clear_i    (abort_i),
+          .in_valid_i (voq_push[e][b]),
+          .in_ready_o (voq_ready[e][b]),
+          .in_data_i  (entry),
+          .out_valid_o(voq_valid[e][b]),
+          .out_ready_i(voq_pop[e][b]),
+          .out_data_o (voq_data[e][b]),
+          .count_o    (voq_count[e][b])
+      );
+    end
+
+    assign req_ready_o[e] = |(req_hit[e] & voq_ready[e]);
+  end
+
+  // bank arbiters
+  for (genvar b = 0; b < P; b++) begin : gen_bank
+    for (genvar e = 0; e < P; e++) begin : gen_req
+      assign bank_req[b][e] = voq_valid[e][b];
+      assign voq_pop[e][b]  = bank_grant[b][e];
+    end
+
+    atd_rr_arb #(
+        .NumReq(P)
+    ) u_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (bank_req[b]),
+        .advance_i    (1'b1),
+        .grant_o      (bank_grant[b]),
+        .grant_idx_o  (bank_grant_idx[b]),
+        .grant_valid_o(bank_grant_valid[b])
+    );
+
+    assign bank_entry[b] = voq_data[bank_grant_idx[b]][b];
+  end
+
+  // commit stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmt_valid_q <= '0;
+      for (int unsigned b = 0; b < P; b++) begin
+        cmt_addr_q[b] <= '0;
+        cmt_data_q[b] <= '0;
+      end
+    end else begin
+      cmt_valid_q <= abort_i ? '0 : bank_grant_valid;
+      for (int unsigned b = 0; b < P; b++) begin
+        cmt_addr_q[b] <= bank_entry[b].offset;
+        cmt_data_q[b] <= bank_entry[b].data;
+      end
+    end
+  end
+
+  assign bank_en_o   = cmt_valid_q;
+  assign bank_addr_o = cmt_addr_q;
+  assign bank_data_o = cmt_data_q;
+
+  // writes committed since the half started
+  always_comb begin
+    commit_count_d = commit_count_q;
+    for (int unsigned b = 0; b < P; b++) begin
+      commit_count_d = commit_count_d + block_len_t'(cmt_valid_q[b]);
+    end
+    if (start_i) begin
+      commit_count_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_count_q <= '0;
+    end else begin
+      commit_count_q <= commit_count_d;
+    end
+  end
+
+  assign commit_count_o = commit_count_q;
+
+  // nothing queued or in flight
+  always_comb begin
+    idle_o = cmt_valid_q == '0;
+    for (int unsigned e = 0; e < P; e++) begin
+      for (int unsigned b = 0; b < P; b++) begin
+        idle_o &= voq_count[e][b] == '0;
+      end
+    end
+  end
+
+  // checks
+`ifndef SYNTHESIS
+  block_len_t accepted_d, accepted_q;
+
+  always_comb begin
+    accepted_d = start_i ? '0 : accepted_q;
+    for (int unsigned e = 0; e < P; e++) begin
+      accepted_d = accepted_d + block_len_t'(req_valid_i[e] && req_ready_o[e]);
+    end
+    if (abort_i) begin
+      accepted_d = commit_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+    end else begin
+      accepted_q <= accepted_d;
+    end
+  end
+
+  `ATD_ASSERT(CommitsFollowAccepts, commit_count_q <= accepted_q, clk_i, rst_ni)
+  `ATD_ASSERT(IdleCommittedAll, idle_o |-> commit_count_q == accepted_q, clk_i, rst_ni)
+
+  for (genvar e = 0; e < P; e++) begin : gen_engine_checks
+    `ATD_ASSERT(RequestBankLegal, req_valid_i[e] |-> 32'(req_addr_i[e].bank) < P, clk_i, rst_ni)
+    `ATD_ASSERT(RequestOffsetLegal, req_valid_i[e] |-> 32'(req_addr_i[e].offset) < BankDepth, clk_i,
+                rst_ni)
+  end
+
+  for (genvar b = 0; b < P; b++) begin : gen_bank_checks
+    `ATD_ASSERT(OneCommitPerBank, $onehot0(bank_grant[b]), clk_i, rst_ni)
+  end
+`endif
+
+endmodule
