@@ -18,3 +18,6 @@ rtl/xmem/atd_xmem_bank.sv
 rtl/xmem/atd_xmem_rd_net.sv
 rtl/xmem/atd_xmem_wr_net.sv
 rtl/xmem/atd_xmem.sv
+rtl/ctrl/atd_crc.sv
+rtl/ctrl/atd_iter_ctrl.sv
+rtl/out/atd_out_stage.sv
