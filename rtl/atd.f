@@ -21,3 +21,14 @@ rtl/xmem/atd_xmem.sv
 rtl/ctrl/atd_crc.sv
 rtl/ctrl/atd_iter_ctrl.sv
 rtl/out/atd_out_stage.sv
+rtl/siso/atd_siso_pkg.sv
+rtl/siso/atd_maxstar.sv
+rtl/siso/atd_acs.sv
+rtl/siso/atd_llr_tree.sv
+rtl/siso/atd_bmu.sv
+rtl/siso/atd_tail.sv
+rtl/siso/atd_bound_store.sv
+rtl/siso/atd_siso_wbuf.sv
+rtl/siso/atd_siso_ctrl.sv
+rtl/siso/atd_ext_out.sv
+rtl/siso/atd_siso.sv
