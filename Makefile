@@ -35,7 +35,7 @@ export PYTHONHASHSEED := 0
 export PYTHONDONTWRITEBYTECODE := 1
 export PYTHONPATH := $(CURDIR)
 
-.PHONY: all lint elab test unit clean
+.PHONY: all lint elab test unit accuracy clean
 
 all: lint elab test
 
@@ -67,6 +67,21 @@ test:
 
 unit:
 	$(PYTEST) dv/tests/unit
+
+accuracy:
+	python3 dv/accuracy/accuracy.py --jobs 6 --report $(BUILD)/accuracy/report.txt
+
+# synthesis and slow-corner timing on asap7 through the stock OpenROAD flow
+SYNTH_DESIGN ?= atd_top
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/synth DESIGN_NAME=$(SYNTH_DESIGN)
+
+.PHONY: synth
+synth:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
+	TMPDIR=/tmp $(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing \
+	  OPENROAD_EXE=$$(command -v sta)
 
 clean:
 	rm -rf $(BUILD)

@@ -383,6 +383,10 @@ PSLVERR, and nothing is queued, when the queue is full, when an unfinished job
 has the same tag, or when the tag is reserved (see below). A push in the same
 cycle as the completion of a job with the same tag is refused.
 
+The completion queue holds 16 records. While it is full, further completions
+wait, and none is dropped. A job's channel buffer is free again once its last
+half has ended or its abort has completed.
+
 Jobs are taken by the input stage, decoded and completed in push order. The
 one exception is abort, which completes a queued, loading or loaded job at
 once. A job leaves the descriptor queue when the input stage takes it, so the
@@ -408,8 +412,9 @@ A write of a tag to ABORT aborts the unfinished job with that tag:
 * a job whose packet is loaded but whose first half has not started completes
   at once with result aborted, 0 halves, and the counts and length_error of
   its packet;
-* a decoding job stops at the current half, sends no packet, and completes
-  with result aborted and the number of halves completed before the abort;
+* a decoding job stops in the half in progress, which is cut, sends no
+  packet, and completes with result aborted and the number of halves completed
+  before the abort;
 * a job whose last half has ended is not affected. Its packet and status
   complete normally.
 
@@ -436,8 +441,9 @@ CPL1      15:0    saturated_count    saturated received LLRs
 CPL1      31:16   erased_count       erased received and filled LLRs
 ========= ======= ================== =====================================================
 
-A job with a configuration or table error, or aborted before decoding, reports
-0 halves and counts of 0 except where its input was partly taken.
+A job with a configuration or table error, or aborted while queued, reports 0
+halves and counts of 0. A job aborted while loading or loaded reports 0 halves
+and the counts of the LLRs it took.
 
 Registers
 ---------

@@ -5,4 +5,4 @@ from .job import Job, Params, Status, config_error
 from .stream import Beat, ChannelBlock, condition, depuncture, llr_count, noisy_llrs, output_beats, pack_beats
 from .trellis import maxstar, trellis, wrap
 from .floating import decode_float
-from .top import AtdModel
+from .top import AtdModel, Completion

@@ -69,12 +69,14 @@ def condition(v_int8: np.ndarray, rescale: int, llr_width: int):
 
 
 def depuncture(y_stream, job: Job) -> ChannelBlock:
-    y = np.asarray(y_stream, dtype=np.int64)
+    # real values stay real, so the floating-point decoder can take unquantized LLRs
+    y = np.asarray(y_stream)
+    y = y.astype(np.float64 if y.dtype.kind == "f" else np.int64)
     keep = kept_steps(job)
     kept = int(keep.sum())
-    steps = np.zeros((job.block_len, 3), dtype=np.int64)
+    steps = np.zeros((job.block_len, 3), dtype=y.dtype)
     steps[keep] = y[:kept]
-    tail = np.zeros(16, dtype=np.int64)
+    tail = np.zeros(16, dtype=y.dtype)
     if job.terminated:
         tail[:] = y[kept : kept + 16]
     return ChannelBlock(steps[:, 0].copy(), steps[:, 1].copy(), steps[:, 2].copy(), tail)

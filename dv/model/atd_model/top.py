@@ -1,4 +1,4 @@
-from collections import deque
+from collections import defaultdict, deque
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -37,6 +37,16 @@ class _Pending:
     aborted_halves: int | None = None
 
 
+@dataclass
+class Completion:
+    status: Status
+    packet: list[Beat]
+
+    @property
+    def words(self) -> tuple[int, int]:
+        return self.status.words()
+
+
 class AtdModel:
     def __init__(self, params: Params, hold_when_idle: bool = True):
         self.params = params
@@ -58,6 +68,7 @@ class AtdModel:
         self.expected_status: list[tuple[int, int]] = []
         self.completed: list[Status] = []
         self.decoded: list[tuple[int, object]] = []
+        self.unclaimed: dict[int, deque[Completion]] = defaultdict(deque)
 
     # tables
 
@@ -106,7 +117,7 @@ class AtdModel:
     def release(self, tag: int):
         self.reserved.discard(tag & 0xFF)
 
-    def abort(self, tag: int, halves: int = 0):
+    def abort(self, tag: int, halves: int | None = None):
         tag &= 0xFF
         for job in self.queue:
             if job.tag == tag:
@@ -125,8 +136,15 @@ class AtdModel:
             self._feed()
             return
         for entry in self.pending:
-            if entry.job.tag == tag and entry.llrs is not None:
+            if entry.job.tag != tag or entry.llrs is None or entry.aborted_halves is not None:
+                continue
+            if halves is None:
+                self.pending.remove(entry)
+                entry.status.result = Status.ABORTED
+                self._complete(entry.status)
+            else:
                 entry.aborted_halves = halves
+            return
 
     def _take(self):
         while self.loading is None and self.queue:
@@ -146,9 +164,20 @@ class AtdModel:
         self.pending.append(_Pending(job, Status(job.tag, result)))
 
     def _complete(self, status: Status, packet: list[Beat] | None = None):
+        packet = packet or []
         self.completed.append(status)
         self.expected_status.append(status.words())
-        self.expected_packets.append(packet or [])
+        self.expected_packets.append(packet)
+        self.unclaimed[status.tag].append(Completion(status, packet))
+
+    def claim(self, tag: int) -> Completion | None:
+        waiting = self.unclaimed.get(tag & 0xFF)
+        if not waiting:
+            return None
+        return waiting.popleft()
+
+    def unclaimed_count(self) -> int:
+        return sum(len(waiting) for waiting in self.unclaimed.values())
 
     # input stream
 
@@ -234,13 +263,16 @@ class AtdModel:
             if entry.llrs is None:
                 self._complete(status)
                 continue
-            if entry.aborted_halves is not None:
+            job = entry.job
+            result = decode(job, depuncture(entry.llrs, job), entry.pi, self.params)
+
+            # an abort that arrives after the last half has no effect
+            if entry.aborted_halves is not None and entry.aborted_halves < result.halves:
                 status.result = Status.ABORTED
                 status.halves = entry.aborted_halves
                 self._complete(status)
                 continue
-            job = entry.job
-            result = decode(job, depuncture(entry.llrs, job), entry.pi, self.params)
+
             self.decoded.append((job.tag, result))
             status.result = result.result
             status.halves = result.halves

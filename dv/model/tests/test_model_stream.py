@@ -65,3 +65,13 @@ def test_output_packet_format():
     assert list(unpack_lanes(beats[2].tdata)) == list(range(-65, -49))
     assert list(unpack_lanes(beats[10].tdata)) == [63, 64] + [0] * 14
     assert output_beats(hard, None, 3)[-1].tlast == 1
+
+
+def test_depuncture_keeps_real_values():
+    job = Job(block_len=40, **PUNCTURED)
+    stream = np.linspace(-2.5, 2.5, 96)
+    chan = depuncture(stream, job)
+    assert chan.x.dtype == np.float64
+    assert (chan.x[1], chan.z1[0], chan.z2[1]) == (stream[2], stream[1], stream[3])
+    assert list(chan.tail) == list(stream[-16:])
+    assert depuncture(np.arange(96), job).x.dtype == np.int64

@@ -2,7 +2,21 @@ import numpy as np
 import pytest
 from model_blocks import make_block
 
-from atd_model import AtdModel, Beat, Job, Params, Status, condition, config_error, decode, depuncture, llr_count, output_beats, pack_beats
+from atd_model import (
+    AtdModel,
+    Beat,
+    Job,
+    Params,
+    Status,
+    condition,
+    config_error,
+    crc_register,
+    decode,
+    depuncture,
+    llr_count,
+    output_beats,
+    pack_beats,
+)
 
 PARAMS = Params()
 LENGTH = 200
@@ -278,3 +292,112 @@ def test_configuration_errors():
     assert not config_error(good.replace(crc_degree=7), PARAMS)
     assert not config_error(good.replace(punct_period=2, punct_mask=0b111000), PARAMS)
     assert config_error(good.replace(block_len=1024), Params(max_block_len=512))
+
+
+def test_abort_of_a_loaded_job_completes_at_once(model, rng):
+    first, _, v1 = stimulus(model, rng, 1)
+    second, _, v2 = stimulus(model, rng, 2, sigma=0.4)
+    assert model.push(first) and model.push(second)
+    beats = pack_beats(v2, 2)[:-2]
+    beats[-1] = Beat(beats[-1].tdata, 2, 0, 1)
+    model.input_beats(pack_beats(v1, 1) + beats)
+    model.abort(2)
+
+    fill = llr_count(second) - 16 * len(beats)
+    _, saturated, erased = expected(second, v2, model.pi, fill=fill)
+    assert model.expected_status == [Status(2, Status.ABORTED, True, 0, False, saturated, erased).words()]
+    assert model.expected_packets == [[]]
+    assert model.reserved == set()
+
+    model.run()
+    assert [status_of(model, i).tag for i in (0, 1)] == [2, 1]
+    assert model.expected_packets[1] == output_beats(expected(first, v1, model.pi)[0].hard, None, 1)
+    assert model.push(second)
+
+
+def test_abort_after_the_last_half_has_no_effect(model, rng):
+    job, u, v = stimulus(model, rng, 1)
+    assert model.push(job)
+    model.input_beats(pack_beats(v, 1))
+    result = expected(job, v, model.pi)[0]
+    model.abort(1, halves=result.halves)
+    model.abort(1)
+    model.run()
+    assert status_of(model, 0).result == Status.CONVERGED
+    assert status_of(model, 0).halves == result.halves
+    assert model.expected_packets == [output_beats(u, None, 1)]
+
+
+def test_crc_pass_is_clear_for_aborted_and_failed_jobs(model, rng):
+    crc = dict(crc_en=True, crc_degree=8, crc_poly=0x07)
+    data = rng.integers(0, 2, LENGTH - 8)
+    check = crc_register(data, 8, 0x07, 0)
+    bits = np.concatenate([data, [(check >> (7 - i)) & 1 for i in range(8)]])
+
+    blocks = []
+    for tag in (1, 2, 3):
+        job = Job(block_len=LENGTH, tag=tag, iter_cap=3, **crc)
+        blocks.append((job, make_block(job, rng, sigma=0.6, bits=bits, pi=model.pi)[2]))
+        assert model.push(job)
+    assert model.push(Job(block_len=LENGTH + 1, tag=4, **crc))
+    for job, v in blocks:
+        model.input_beats(pack_beats(v, job.tag))
+    model.abort(2)
+    model.abort(3, halves=2)
+    model.abort(4)
+    model.run()
+
+    statuses = {status.tag: status for status in model.completed}
+    assert (statuses[1].result, statuses[1].crc_pass) == (Status.CONVERGED, True)
+    assert expected(blocks[2][0], blocks[2][1], model.pi)[0].crc_pass
+    assert [statuses[tag].result for tag in (2, 3, 4)] == [Status.ABORTED, Status.ABORTED, Status.TABLE_ERROR]
+    assert not any(statuses[tag].crc_pass for tag in (2, 3, 4))
+
+
+def test_claim_matches_records_by_tag(model, rng):
+    first, _, v1 = stimulus(model, rng, 1)
+    second, _, v2 = stimulus(model, rng, 2)
+    third, _, v3 = stimulus(model, rng, 3)
+    assert model.push(first) and model.push(second) and model.push(third)
+    model.input_beats(pack_beats(v1, 1) + pack_beats(v2, 2) + pack_beats(v3, 3))
+    model.abort(3)
+    model.run()
+    assert [status.tag for status in model.completed] == [3, 1, 2]
+
+    # records seen in another order are still found by tag
+    assert model.unclaimed_count() == 3
+    for tag in (1, 2, 3):
+        claimed = model.claim(tag)
+        assert claimed.status.tag == tag
+        assert claimed.words == model.expected_status[[3, 1, 2].index(tag)]
+        assert claimed.packet == model.expected_packets[[3, 1, 2].index(tag)]
+    assert model.claim(1) is None
+    assert model.unclaimed_count() == 0
+
+    # a reused tag is claimed in push order
+    assert model.push(first)
+    model.abort(1)
+    model.release(1)
+    assert model.push(first.replace(rescale=1))
+    model.input_beats(pack_beats(v1, 1))
+    model.run()
+    assert model.claim(1).status.result == Status.ABORTED
+    assert model.claim(1).status.result == Status.CONVERGED
+    assert model.claim(1) is None
+
+
+def test_reserved_descriptor_bits_are_ignored():
+    job = Job(block_len=300, tag=9, crc_en=True, crc_degree=16, punct_period=3, punct_mask=0x1FF)
+    words = job.desc_words()
+    words[1] |= 0b111 << 21
+    words[3] |= 0xFFFF << 16
+    seen = Job.from_words(words)
+    assert seen == job
+    assert not config_error(seen, PARAMS)
+
+    model = AtdModel(PARAMS)
+    assert model.load_table(0, np.arange(300))
+    assert model.push(seen)
+    model.run()
+    assert model.expected_status == []
+    assert model.loading.job == job
