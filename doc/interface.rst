@@ -384,7 +384,8 @@ has the same tag, or when the tag is reserved (see below). A push in the same
 cycle as the completion of a job with the same tag is refused.
 
 The completion queue holds 16 records. While it is full, further completions
-wait, and none is dropped. A job's channel buffer is free again once its last
+wait, and none is dropped. An aborted queued job whose record waits for room
+keeps its place in the descriptor queue. A job's channel buffer is free again once its last
 half has ended or its abort has completed.
 
 Jobs are taken by the input stage, decoded and completed in push order. The
@@ -498,7 +499,8 @@ abandoned, which leaves that table invalid with its error flag set.
 
 Each TBL_DATA write carries two entries in index order, so a table of length
 len takes ceil(len/2) writes. For odd len the upper half of the last write is
-ignored. A TBL_DATA write while no table is loading is refused. When the last
+ignored. A TBL_DATA write while no table is loading is refused, and so is one
+after the last entry of the load, even while TBL_STATUS still shows loading. When the last
 entry has been written the load closes: the table is valid when every entry is
 below len and no value occurs twice, and otherwise invalid with its error flag
 set. TBL_STATUS shows loading until the table's state is final, and TBL_DONE is

@@ -32,3 +32,6 @@ rtl/siso/atd_siso_wbuf.sv
 rtl/siso/atd_siso_ctrl.sv
 rtl/siso/atd_ext_out.sv
 rtl/siso/atd_siso.sv
+rtl/regs/atd_desc_queue.sv
+rtl/regs/atd_regs.sv
+rtl/top/atd_top.sv
