@@ -371,7 +371,11 @@ a degree outside 8 to 32. Such a job is queued, takes no input, and completes in
 its turn with result configuration error and no packet.
 
 A job has a table error when, at the time the input stage takes it from the
-queue, its table is not valid or its length differs from K. Such a job takes
+queue, its table is not valid or its length differs from K. A job with a
+configuration error is not checked for a table error. The input stage takes
+the next job as soon as the previous one has finished loading, whether or not a
+channel buffer is free. A job without an error then waits for a free buffer
+before it takes input, and counts as loading for an abort. Such a job takes
 no input and completes in its turn with result table error and no packet.
 
 Queue and tags
@@ -385,7 +389,7 @@ cycle as the completion of a job with the same tag is refused.
 
 The completion queue holds 16 records. While it is full, further completions
 wait, and none is dropped. An aborted queued job whose record waits for room
-keeps its place in the descriptor queue. A job's channel buffer is free again once its last
+keeps its place in the descriptor queue and is counted in STATUS[4:0]. A job's channel buffer is free again once its last
 half has ended or its abort has completed.
 
 Jobs are taken by the input stage, decoded and completed in push order. The
@@ -504,7 +508,7 @@ after the last entry of the load, even while TBL_STATUS still shows loading. Whe
 entry has been written the load closes: the table is valid when every entry is
 below len and no value occurs twice, and otherwise invalid with its error flag
 set. TBL_STATUS shows loading until the table's state is final, and TBL_DONE is
-raised then. A load abandoned by reset leaves both tables invalid.
+raised then, also for an abandoned load. A load abandoned by reset leaves both tables invalid.
 
 The block decodes only with a valid table of length K. A job names its table
 when it is pushed and locks it until it completes, so a table can be reloaded
@@ -542,10 +546,12 @@ other beat with TUSER low is a stray. The packet ends at the first of:
   fill and length error, and the beat is then offered to the next job.
 
 Stray beats are counted in STRAY_COUNT and raise STRAY. While no job is
-waiting for its packet (the queue is empty, or both channel buffers are in
-use), a beat with TUSER high is held, with ``s_axis_tready_o`` low, until the
-next job is taken, and any other beat is a stray. After reset the stage
-discards beats until a first beat. The input stream has no effect on a job
+waiting for its packet (the queue is empty, or the job taken waits for a free
+channel buffer), a beat with TUSER high is held until a job can take it, and
+any other beat is a stray. The input stage has a two-beat input buffer, so up
+to two beats are accepted before ``s_axis_tready_o`` falls for a held beat.
+After reset the stage discards beats until a first beat, and those beats are
+strays. The input stream has no effect on a job
 that has been taken from the queue with an error.
 
 Output stream

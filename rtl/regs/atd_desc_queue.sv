@@ -155,11 +155,11 @@ module atd_desc_queue
     end
   end
 
-  // queued jobs, aborted ones excluded
+  // occupied entries, including aborted ones whose record still waits
   always_comb begin
     live_count_o = '0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      live_count_o += LiveCountWidth'(live[i]);
+      live_count_o += LiveCountWidth'(valid_q[i]);
     end
   end
 
