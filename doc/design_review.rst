@@ -72,7 +72,7 @@ Findings
      - serious
      - The output buffer is double-buffered, and the bound adds the drain of
        the packet two jobs back and the previous job's final CRC.
-     - not built yet (the bound is not stated, and its test does not exist)
+     - the bound is stated in the specification; its test is being written
    * - R8
      - A cap of N runs N full iterations and one closing D1, 2N+1 halves.
      - minor
@@ -109,3 +109,44 @@ Findings
        current one is still landing.
      - network testbench efficiency measurement; the top-level throughput
        test is not built yet
+   * - S1
+     - Jobs 1 to 3 are queued and packet 1 is lost. The input stage waits for
+       a first beat tagged 1 and discards packets 2 and 3 as strays, so every
+       queued job hangs in turn.
+     - serious
+     - A first beat that carries the tag of a later queued job ends the wait:
+       the waiting job is loaded as an all-erased block with its length error
+       set, and the beat goes to the next job.
+     - ``test_top_framing`` (lost_packet)
+   * - S2
+     - A long CRC job is followed by a short one. The short job's first check
+       waits for the long job's final check, while its later halves run on
+       and overwrite the decisions that the check was meant to read.
+     - serious
+     - A D1 half that writes the output buffer waits until the job's previous
+       check has finished, and a job's CRC matrices are built only after the
+       previous job's final check. An assertion in the iteration controller
+       covers the first rule.
+     - ``test_top_crc`` (long_then_short)
+   * - S3
+     - A full-length packet arrives without TLAST. Its excess-beat discard
+       ran to the next TLAST and swallowed the next job's intact packet.
+     - serious
+     - The discard ends at a TLAST or at a first beat, whichever comes first,
+       and a first beat is offered to the next job.
+     - ``test_top_framing`` (missing_tlast)
+   * - S4
+     - A job is aborted while its packet is still upstream, and its tag is
+       reused at once. The late packet was then decoded as the new job.
+     - serious
+     - The tag of a job that ended without its whole packet stays reserved
+       until a beat of that tag with TLAST has been discarded, or until the
+       host writes TAG_RELEASE.
+     - ``test_top_abort`` (tag_reuse)
+   * - S5
+     - The host aborts a job whose packet is already leaving. The plan did not
+       say whether the packet is cut, which would break the AXI4-Stream rules.
+     - minor
+     - Abort has no effect once the job's last half has ended, so its packet
+       and status complete normally.
+     - ``test_top_abort`` (abort_draining)

@@ -568,6 +568,60 @@ the last beat of the packet.
 The packet and the status record of a job are independent. The record may
 enter the completion queue before, during or after the packet leaves.
 
+Completion bound
+----------------
+
+Every job completes, converged or not, within a fixed number of cycles of its
+start. The bound holds for every valid permutation, including one that sends
+every engine to the same extrinsic memory bank at once, provided the output
+sink never holds ``m_axis_tready_i`` low, the completion queue has room and no
+abort of another job is completing at the same time.
+
+A job starts at the latest of these cycles:
+
+* the write to PUSH that queued it;
+* the end of its packet at the input, which is the cycle in which the beat that
+  holds LLR N-1 or carries TLAST is accepted, or in which the first beat of a
+  later packet ends it (for a job that takes no input, the cycle in which the
+  input stage takes it from the queue);
+* the cycle in which the last status record of the jobs pushed before it
+  enters the completion queue.
+
+The job ends when its own status record enters the completion queue. With
+S = W * ceil(K / (P * W)) and cap N, the number of cycles from start to end is
+at most::
+
+    T = (N + 1 + N * P) * (S + 3 * W) + 100 * (2 * N + 1) + 4 * ceil(K / 16) + 64 + D
+
+The first term counts N + 1 decoder 1 halves of S + 3W cycles and N decoder 2
+halves of P * (S + 3W) cycles. An engine runs a segment of S / W windows and
+three more window slots of W cycles to finish the acquisition, forward and
+backward passes of its last window. A decoder 2 half is limited by the
+busiest extrinsic memory bank, which accepts one read and one write per
+cycle. When every engine addresses the same bank, each slot therefore takes P
+times as long. The term 100 * (2N + 1) covers the setup, first-window fill,
+pipeline drain, barrier and restart of every half, including the hand-over of
+boundary windows between neighbouring engines. The term 4 * ceil(K / 16) + 64
+covers the load of the channel buffer after the end of the packet (at most
+3 * ceil(K / 16) cycles when a short packet is filled with erased LLRs), the
+final CRC check of at most ceil(K / 16) + 18 cycles and the hand-over to the
+completion queue.
+
+D is the time the job may wait to write its decisions into an output buffer
+half whose packet is still being sent. For each earlier packet that the
+output stage still holds when the job starts, D adds 8 * ceil(K' / 128) cycles
+for the hard beats, ceil(K' / 16) cycles for the soft beats if that job has
+soft_en set, and 8 cycles, where K' is the block length of that job. The
+output stage holds at most two packets. Unless a job in between was aborted
+before its third half, only the packet of the second-last earlier job that
+sends one can delay the job, and D is at most 2 * ceil(K' / 16) + 16.
+
+A job with a configuration or table error ends within 16 cycles of its start.
+An aborted job ends within the bound of its cap. Waits for the decoding and
+the final CRC check of earlier jobs fall before the start as defined here, so
+the completion of a sequence of jobs is bounded by applying T to each job in
+push order.
+
 Reset
 -----
 

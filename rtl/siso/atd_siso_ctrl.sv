@@ -156,7 +156,7 @@ module atd_siso_ctrl
   // rotation state
   win_num_t slot_q;
   logic [IdxWidth-1:0] cycle_q;
-  offset_t slot_pos_q;
+  pos_t slot_pos_q;
   win_desc_t desc_q[4];
   win_desc_t desc_new;
   logic next_ready_q;
@@ -165,7 +165,7 @@ module atd_siso_ctrl
 
   // fill state
   win_num_t fill_win_q;
-  offset_t fill_off_q;
+  pos_t fill_off_q;
   step_idx_t fill_idx_q;
   buf_idx_t fill_buf_q;
   logic fill_more;
@@ -176,12 +176,12 @@ module atd_siso_ctrl
   // descriptor of the window entering the rotation
   always_comb begin
     pos_t rest;
-    rest = len_q - pos_t'(slot_pos_q);
+    rest = len_q - slot_pos_q;
     desc_new = '0;
     desc_new.win = slot_q + 1'b1;
     desc_new.buf_idx = desc_q[0].buf_idx == buf_idx_t'(NumWindowBufs - 1) ? '0 :
         desc_q[0].buf_idx + 1'b1;
-    desc_new.pos = slot_pos_q;
+    desc_new.pos = offset_t'(slot_pos_q);
     desc_new.own = rest > 0;
     desc_new.last = desc_new.own && rest <= pos_t'(WindowLen);
     desc_new.bnd = !desc_new.own && desc_q[0].last;
@@ -213,15 +213,15 @@ module atd_siso_ctrl
   end
 
   // fill issue, one step per cycle into the windows the rotation allows
-  assign fill_rest = len_q - pos_t'(fill_off_q);
+  assign fill_rest = len_q - fill_off_q;
   assign fill_more = fill_rest > 0;
   assign issue = state_q == StRun && fill_more && (fill_win_q <= slot_q + 1'b1) && issue_ready_i;
   assign fill_win_end = fill_idx_q == step_idx_t'(WindowLen - 1) || fill_rest == pos_t'(1);
 
   assign chan_rd_en_o = issue;
-  assign chan_rd_addr_o = fill_off_q;
+  assign chan_rd_addr_o = offset_t'(fill_off_q);
   assign addr_req_o = issue;
-  assign addr_idx_o = fill_off_q;
+  assign addr_idx_o = offset_t'(fill_off_q);
   assign issue_o = issue;
   assign issue_buf_o = fill_buf_q;
   assign issue_idx_o = fill_idx_q;
@@ -248,7 +248,7 @@ module atd_siso_ctrl
       done_q <= inactive;
       slot_q <= '0;
       cycle_q <= '0;
-      slot_pos_q <= offset_t'(WindowLen);
+      slot_pos_q <= pos_t'(WindowLen);
       desc_q <= '{default: '0};
       fill_win_q <= '0;
       fill_off_q <= '0;
@@ -280,7 +280,7 @@ module atd_siso_ctrl
         cycle_q <= slot_end ? '0 : cycle_q + 1'b1;
         if (slot_end) begin
           slot_q <= slot_q + 1'b1;
-          slot_pos_q <= slot_pos_q + offset_t'(WindowLen);
+          slot_pos_q <= slot_pos_q + pos_t'(WindowLen);
           desc_q[0] <= desc_new;
           desc_q[1] <= desc_q[0];
           desc_q[2] <= desc_q[1];
@@ -368,6 +368,8 @@ module atd_siso_ctrl
   assign single_window_o = single_window_q;
 
   // checks
+  `ATD_ASSERT(SlotPosBounded, state_q == StRun |-> slot_pos_q <= len_q + pos_t'(5 * WindowLen),
+              clk_i, rst_ni)
   `ATD_ASSERT(FillAheadBounded, state_q == StRun |-> fill_win_q <= slot_q + win_num_t'(2), clk_i,
               rst_ni)
   `ATD_ASSERT(FillOwnsBuffer, issue |-> fill_buf_q == buf_idx_t'(32'(fill_win_q) % NumWindowBufs),
