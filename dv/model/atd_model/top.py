@@ -208,7 +208,7 @@ class AtdModel:
         self._take()
         load = self.loading
         if load is None:
-            if self.hold_when_idle:
+            if self.hold_when_idle and beat.tuser:
                 return False
             self._stray(beat)
             return True
