@@ -454,8 +454,11 @@ Registers
 ---------
 
 All registers are 32 bits wide at word-aligned byte addresses. An access to an
-address not listed, or a refused command, completes with PSLVERR and has no
-effect. Reads of write-only registers return 0.
+address not listed, including one that is not word-aligned, or a refused
+command, completes with PSLVERR and has no effect. Reads of write-only
+registers return 0. A write to a read-only register is ignored and completes
+without PSLVERR. Reserved bits read as 0. ``irq_o`` follows a change of
+IRQ_STATUS or IRQ_ENABLE within two cycles.
 
 ======= ============== ====== ============ =================================================
 Offset  Name           Access Reset        Description

@@ -1,0 +1,270 @@
+Athos-TDEC top-level test plan
+==============================
+
+The top-level tests drive ``atd_top`` through its APB4 port and both
+AXI4-Stream ports and compare every output beat and every status record with
+the reference model in ``dv/model``. They run in cocotb on Verilator with
+assertions enabled and a random initial state. Each pytest function in
+``dv/tests/top`` builds the block once, in its own folder under ``build/top``,
+and runs the cocotb tests of its module on that build.
+
+Testbench
+---------
+
+The tests make their own channel blocks. The information bits of a job are
+encoded by the model, sent as BPSK and received with Gaussian noise set for a
+given Eb/N0 at rate 1/3, whatever the puncturing. The received value y becomes
+the LLR 2y/sigma^2, quantized as round(4 LLR) and clipped to -128 to 127. Every
+random draw comes from a NumPy generator seeded by ``COCOTB_RANDOM_SEED`` (1 by
+default), the test name and the job index, and the seed is printed with every
+failure.
+
+``tb.py`` contains the clock and reset, the register helpers (descriptor push,
+completion pop, table load with two entries per write), the stream drivers and
+the scoreboard. The input source and the output sink are paused by seeded
+random generators, with occasional long stalls in some tests. Status records
+are popped when ``irq_o`` rises, with only the CPL cause enabled. The
+scoreboard checks, in order of completion:
+
+* every output beat (tdata, TID, TUSER, TLAST) against the model's packet,
+* CPL0 and CPL1 of every status record against the model's record,
+* that an output beat, once valid, holds every field until it is taken.
+
+The model decodes each job when it is pushed, so expected values never depend
+on the design. Each job must complete within a cycle bound of eight times a
+schedule of one step per cycle, plus its stream beats scaled by the pause
+rates and 20,000 cycles. The bound starts when the job's packet is queued or
+when the previous job completes, whichever is later. It is looser than the
+completion bound of the interface specification, which does not hold while
+the sink pauses, because it only has to catch a job that never completes.
+
+Running
+-------
+
+The suite is made of eight modules, ``test_top_registers``, ``test_top_blocks``,
+``test_top_long``, ``test_top_algorithms``, ``test_top_puncture``,
+``test_top_tables``, ``test_top_backpressure`` and ``test_top_stopping``. By
+default they run at ``NUM_ENGINES`` = 1 with the other parameters at their
+defaults, for example::
+
+    python3 -m pytest -n 8 dv/tests/top -k "registers or blocks or long or algorithms or puncture or tables or backpressure or stopping"
+
+With ``ATD_SWEEP=1`` each test runs more jobs, and the builds with
+``NUM_ENGINES`` = 8 and with ``NUM_ENGINES`` = 2, ``WINDOW_LEN`` = 16,
+``LLR_WIDTH`` = 6 are added. Another ``COCOTB_RANDOM_SEED`` gives another set
+of blocks, tables and pauses.
+
+Coverage
+--------
+
+================================================================ ============================================== ===========
+Feature or rule                                                  Test                                           Status
+================================================================ ============================================== ===========
+ID, CONFIG and the reset value of every register                 ``registers: identity_and_reset_values``       pass
+Outputs low while reset is active                                every test                                     pass
+Descriptor staging and IRQ_ENABLE read back, read-only           ``registers: staging_registers``               pass
+registers ignore writes, reset clears the staging registers
+Unmapped and unaligned addresses give PSLVERR and have no        ``registers: unmapped_addresses``              pass
+effect
+CPL_POP when empty, TBL_DATA with no load open and TBL_OPEN      ``registers: refused_commands``                pass
+with a length out of range give PSLVERR
+STATUS counts, CPL is read only, ``irq_o`` follows IRQ_ENABLE,   ``registers: completion_queue_and_irq``        pass
+CPL0 and CPL1 read 0 when the queue is empty
+K of 40, 41, 1000 and 6144, terminated and unterminated, with    ``blocks: block_lengths``                      pass
+the stability stop
+K of 16384, terminated and unterminated, with stream pauses      ``long: longest_block``                        pass
+Log-MAP and max-log at scales 16, 12 and 11, cap reached with    ``algorithms: algorithms_and_scales``          pass
+stopping on
+Rate 1/3, rate 1/2 with z1 and z2 alternating, period 5 with x   ``puncture: puncturing_patterns``              pass
+punctured, period 3 with mask bits set past the period,
+period 16
+Both tables loaded over APB with random permutations, odd        ``tables: both_tables``                        pass
+length, TBL_STATUS, TBL_LEN, TBL_DONE, TBL_OPEN refused on a
+locked table, reload of one table while the other is in use
+Back-to-back jobs with input and output pauses, long output      ``backpressure: back_to_back``,                pass
+stalls, starved input                                            ``output_stalls``, ``input_starved``
+Soft output on and off, stability stop on and off                ``stopping: soft_output_and_stability``        pass
+Caps of 1 and 15 without stopping report 3 and 31 halves         ``stopping: iteration_caps``                   pass
+``NUM_ENGINES`` of 2 and 8, ``WINDOW_LEN`` of 16, ``LLR_WIDTH``  ``blocks``, ``algorithms``, ``backpressure``   pass
+of 6                                                             and ``stopping`` with ``ATD_SWEEP=1``
+================================================================ ============================================== ===========
+
+The test names are given as module (without the ``test_top_`` prefix) and
+cocotb test. Errors, abort, input framing, CRC, the queue limits and reset
+are covered by the other modules in ``dv/tests/top``.
+
+Errors, abort, framing and reset
+--------------------------------
+
+These tests drive the input stream beat by beat, so a packet can lose its TLAST,
+end early, run long or be interleaved with stray beats. Status records are
+matched to the model by tag, because an abort completes a job ahead of the jobs
+pushed before it. The model decodes a job only when its record or packet is
+checked, so a job aborted while decoding is completed in the model with the
+number of halves its record reports. The model then checks that this number is
+below the halves the job would have run. Every test also checks STRAY_COUNT and
+the STRAY cause against the model. Each cocotb test has a watchdog on simulated
+time and ends with clean jobs that must decode bit-exact.
+
+``tb_periph.py`` holds the beat-level drivers, the scoreboard and a parser of
+``sw/atd_regs.h``. The builds are placed under ``build/top-periph``. With 8
+workers the modules below take about 2.5 minutes, builds included.
+
+Where the interface leaves an outcome to timing, only what it fixes is checked.
+Two aborts are aimed at half 4 (D1) and half 7 (D2) of a 31-half job. The test
+requires an aborted record without a packet and the next job intact, and it
+logs the half that was reached.
+
+================================================================ ============================================== ===========
+Feature or rule                                                  Test                                           Status
+================================================================ ============================================== ===========
+Packet cut short without TLAST and ended by the next first beat  ``framing: short_packet``                      pass
+Full packet without TLAST, then the next packet or stray beats   ``framing: missing_tlast``                     pass
+up to a TLAST
+Lost packet of the first of three queued jobs                    ``framing: lost_packet``                       pass
+Duplicated packet discarded as strays                            ``framing: duplicated_packet``                 pass
+Stray beats of other TIDs between and inside packets             ``framing: stray_beats``                       pass
+Early TLAST, rest of the packet discarded                        ``framing: early_tlast``                       pass
+Beats past the last LLR, ended by TLAST or by a first beat       ``framing: long_packet``                       pass
+STRAY_COUNT, STRAY sticky and W1C, first beat held while no      ``framing: stray_count_and_irq``               pass
+job is queued
+Abort of a queued job, tag reserved until its late packet ends   ``abort: abort_queued``                        pass
+Abort while loading, counts of the LLRs taken, rest discarded    ``abort: abort_loading``                       pass
+Abort of a loaded job waiting behind a decoding job              ``abort: abort_loaded``                        pass
+Abort of a decoding job in a D1, in a D2 and in half 0           ``abort: abort_decoding``                      pass
+Abort after the last half while the packet is stalled            ``abort: abort_draining``                      pass
+Abort of unknown tags and of a job taken with an error           ``abort: abort_without_effect``                pass
+Push refused for a tag in use or reserved, TAG_RELEASE, late     ``abort: tag_reuse``                           pass
+packet not taken by the job that reuses the tag
+Every configuration error between good jobs, legal corner        ``errors: configuration_errors``               pass
+values, failed tags reserved until released
+Table never loaded, wrong length, loading, out-of-range and      ``errors: table_errors``                       pass
+repeated entries
+TBL_OPEN refused on locked tables, reload of the idle table      ``errors: table_lock``                         pass
+Load abandoned by opening the other table, TBL_DATA refused      ``errors: table_load_abandoned``               pass
+with no load open and past the last entry
+Descriptor queue full refuses PUSH, STATUS queued count          ``queues: descriptor_queue_full``              pass
+Completion queue full holds completions back without loss, an    ``cpl_queue: completion_queue_full``           xfail
+aborted queued job keeps its place in STATUS
+IRQ causes against every enable combination, CPL level, STRAY    ``queues: irq_causes``                         pass
+and TBL_DONE sticky W1C
+Every status field set by a real job                             ``queues: status_fields``                      pass
+Register offsets, CONFIG, descriptor and table fields packed     ``header: header_offsets``                     pass
+with the ``sw/atd_regs.h`` shifts
+Result codes and CPL fields from real completions, ABORT and     ``header: header_results``                     pass
+TAG_RELEASE tag masks
+Queue depths and STATUS fields of the header                     ``header: header_queue_depths``                pass
+CRC stop at degrees 8, 16, 24 and 32, with and without the       ``crc: crc_stop``                              pass
+stability stop, a wrong CRC, stability alone
+All-erased blocks end at the cap with every stop rule            ``crc: all_erased``                            pass
+K of 6144 with CRC followed by four CRC jobs of K = 40           ``crc: long_then_short``                       pass
+Contradictory LLRs at saturation with a rescale of +3            ``crc: contradictory_llrs``                    pass
+Reset with no traffic                                            ``reset: reset_idle``                          pass
+Reset during an input packet, tail of the packet discarded       ``reset: reset_during_input``                  pass
+Reset during a stalled output packet                             ``reset: reset_during_output``                 pass
+Reset during a table load                                        ``reset: reset_during_table_load``             pass
+Reset during decoding, no record or beat of the old jobs         ``reset: reset_during_decoding``               pass
+APB access, input beats and output ready at reset release        ``reset_release: first_cycle_after_reset``     xfail
+================================================================ ============================================== ===========
+
+The two xfail tests are marked with the known issue they expose and are strict,
+so they fail once the design is fixed and the mark must then be removed.
+
+Eight engines, sweep and throughput
+-----------------------------------
+
+These tests use the testbench of ``tb.py`` unchanged. ``tb_multi.py`` adds the
+builds under ``build/top-multi``, a table loader that writes TBL_DATA on every
+second cycle, and two kinds of interleaver table that aim the engines at one
+extrinsic memory bank. Bank b holds the steps b*S to (b+1)*S - 1, so a table
+aims a window slot at a bank when it maps the interleaved steps of that slot,
+in every segment, into the bank's range. The window table does this for the
+middle slot of each segment and bank 0, and is random elsewhere. The half table
+does it for every slot, filling the banks in order, so that every D2 half runs
+against one bank at a time. A bank holds S entries and a slot needs P*W, so for
+blocks with fewer than P windows per segment (K of 200 and 1000 at eight
+engines) the slot spills into the next bank.
+
+``engines8`` runs at the default parameters (``NUM_ENGINES`` = 8). Every job
+sends soft output. ``short_blocks`` has K of 40, 200 and 1000 and
+``long_blocks`` K of 6143, 16383 and 16384, each with random, window and half
+tables, terminated and unterminated, log-MAP and max-log. ``ATD_SWEEP=1`` adds
+the combinations of the long blocks that the default run leaves out.
+
+``sweep`` covers each legal value of ``NUM_ENGINES``, ``WINDOW_LEN`` and
+``LLR_WIDTH`` in five builds, which are also the shipped builds checked by
+``make lint elab``. Each build runs K of 40, 1000 and a length that leaves the
+last segment and its last window short, with random and half tables and
+rescales of -1, 0 and 1.
+
+===== =============== ============== ============= =================
+Build ``NUM_ENGINES`` ``WINDOW_LEN`` ``LLR_WIDTH`` ``MAX_BLOCK_LEN``
+===== =============== ============== ============= =================
+1     1               64             7             1024
+2     2               16             5             1024
+3     4               48             6             1024
+4     8               64             5             1024
+5     4               32             8             2048
+===== =============== ============== ============= =================
+
+``make throughput`` runs ``throughput``, which is skipped by ``make test``.
+Six 16,384-bit jobs are sent back to back at eight engines with a random
+table, rate 1/3, terminated, a cap of 6 and no stopping, so each job runs 13
+halves. Neither stream pauses. The measured window runs from the first input
+beat of the second job to the last output beat of the last job. The first job
+cannot start decoding before its last input beat, so all six jobs decode within
+the window, and the cycles per block are the window divided by six. The
+throughput is K bits per block at 533 MHz and must be at least 230 Mb/s. The
+result is written to ``build/throughput/report.txt``. Half-iterations are not
+visible at the ports, so only whole jobs are timed.
+
+================================================================ ============================================== ===========
+Feature or rule                                                  Test                                           Status
+================================================================ ============================================== ===========
+Eight engines, K of 40, 200 and 1000, random, window and half    ``engines8: short_blocks``                     not run
+tables, terminated and unterminated, log-MAP and max-log, soft
+output, CONFIG
+Eight engines, K of 6143, 16383 and 16384 with the same tables   ``engines8: long_blocks``                      not run
+Every legal ``NUM_ENGINES``, ``WINDOW_LEN`` and ``LLR_WIDTH``,   ``sweep: sweep_blocks``                        not run
+short blocks, ragged last segment, CONFIG
+Throughput of at least 230 Mb/s with 16,384-bit jobs at eight    ``throughput: longest_blocks_back_to_back``    not run
+engines
+================================================================ ============================================== ===========
+
+Code coverage
+-------------
+
+Every simulation build is compiled with Verilator line and user coverage
+(``--coverage-line --coverage-user``), so the regression collects coverage
+without a second run. After a passing run, ``dv/common/runner.py`` copies the
+simulator's ``coverage.dat`` to ``build/coverage/dat``, named after the build
+folder. ``make coverage`` merges these files with ``verilator_coverage``,
+writes annotated sources to ``build/coverage/annotated`` and the report, per
+file, per unit and in total, to ``build/coverage/report.txt``. Collection adds
+about 3 % to the wall time of a top-level test.
+
+Only the files of ``rtl/atd.f`` are counted. A line is covered when any
+coverage point that spans it was reached in any build, and the points of one
+source line are summed over parameter sets and instances. A branch is one arm
+of an ``if``, ``case`` or ``?:``, including the implied ``else`` of an ``if``
+without one. Verilator reports the arms that hold statements as line points
+and the implied ``else`` arms and ``?:`` operands as branch points, and both
+kinds are counted. Expression and toggle coverage are not collected.
+
+Cover points are SVA cover properties written with ``ATD_COVER`` in the RTL
+modules. They are listed by name and module, with their meaning, in
+``dv/coverage/cover_points.tsv``, and the report gives the hit count of each.
+Lines that cannot or need not be reached are listed in
+``dv/coverage/exclusions.tsv`` by file and line or line range, each with the
+reason. The line numbers must follow the RTL when it changes.
+
+``make coverage`` fails when:
+
+* line or branch coverage of the whole RTL is below 90 %,
+* a listed cover point was never reached or is missing from the data,
+* there is no coverage data, or a data file is older than the RTL,
+* an exclusion has no reason, matches no coverage point or was reached.
+
+A data file stays in ``build/coverage/dat`` until it is overwritten by the same
+build, so the folder is emptied before a full run after tests have been renamed
+or removed.
