@@ -604,5 +604,15 @@ module atd_iter_ctrl
   `ATD_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
   `ATD_ASSERT(OutReqHeld, out_req_valid_o && !out_req_ready_i |=> out_req_valid_o && $stable
                           (out_req_o), clk_i, rst_ni)
+  `ATD_COVER(AbortInD1, abort_hit && state_q == StRun && !half_q[0], clk_i, rst_ni)
+  `ATD_COVER(AbortInD2, abort_hit && state_q == StRun && half_q[0], clk_i, rst_ni)
+  `ATD_COVER(CrcPassDropsD2,
+             state_q == StRun && crc_converged && half_q[0] && !(armed && barrier_q), clk_i, rst_ni)
+  `ATD_COVER(CapFifteen,
+             state_q == StRun && armed && barrier_q && last_half && job_q.iter_cap == '1, clk_i,
+             rst_ni)
+  `ATD_COVER(StartWaitsForOutput,
+             state_q == StStart && !can_start && !abort_req_q && !crc_converged, clk_i, rst_ni)
+  `ATD_COVER(FinalCheckInTail, done_to_tail, clk_i, rst_ni)
 
 endmodule

@@ -278,5 +278,8 @@ module atd_in_frame
   `ATD_ASSERT(PopOnlyValid, head_pop_o |-> head_valid_i, clk_i, rst_ni)
   `ATD_ASSERT(NoBeatPastEnd, (take_data || take_fill) |-> beat_idx_q <= last_beat_q, clk_i, rst_ni)
   `ATD_ASSERT(StartNotBusy, start_i |-> state_q == StIdle, clk_i, rst_ni)
+  `ATD_COVER(LostPacket, state_q == StWait && !take_data && state_d == StFill, clk_i, rst_ni)
+  `ATD_COVER(PacketCutShort, state_q == StPacket && !take_data && state_d == StFill, clk_i, rst_ni)
+  `ATD_COVER(EarlyTlast, take_data && !last_beat && head_last_i, clk_i, rst_ni)
 
 endmodule

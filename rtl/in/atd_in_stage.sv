@@ -579,5 +579,9 @@ module atd_in_stage
       started_q && (state_q inside {StLoad, StDone}) |-> (32'(saturated_count) + 32'(erased_count)) <= 32'(llr_count),
       clk_i, rst_ni)
   `ATD_ASSERT(DoneOnlyWhileLoading, load_done |-> state_q == StLoad, clk_i, rst_ni)
+  `ATD_COVER(AbortWhileLoading, abort_load && state_q == StLoad, clk_i, rst_ni)
+  `ATD_COVER(AbortLoadedJob, abort_out, clk_i, rst_ni)
+  `ATD_COVER(ChannelBuffersFull, state_q == StPrep && seg_done_q && len_done_q && !free_found,
+             clk_i, rst_ni)
 
 endmodule

@@ -452,6 +452,8 @@ module atd_out_stage
                         (m_axis_tdata_o) && $stable(m_axis_tlast_o) && $stable(m_axis_tid_o)
                         && $stable(m_axis_tuser_o), clk_i, rst_ni)
   `ATD_ASSERT(BankInRange, drain_state_q != DrainIdle |-> 32'(bank_q) < P, clk_i, rst_ni)
+  `ATD_COVER(SoftBeatStalled, m_axis_tvalid_o && !m_axis_tready_i && out_beat.user, clk_i, rst_ni)
+  `ATD_COVER(BothHalvesBusy, busy_q == 2'b11, clk_i, rst_ni)
 
   for (genvar p = 0; p < P; p++) begin : gen_write_checks
     `ATD_ASSERT(WriteUnitInRange, wr_valid_i[p] |-> 32'(wr_unit_i[p]) < BankUnits, clk_i, rst_ni)

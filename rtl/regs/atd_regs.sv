@@ -505,5 +505,8 @@ module atd_regs
                           (tbl_req_o), clk_i, rst_ni)
   `ATD_ASSERT(AbortPulse, abort_valid_o |=> !abort_valid_o, clk_i, rst_ni)
   `ATD_ASSERT(LoadLeftInRange, load_active_q |-> load_left_q != '0, clk_i, rst_ni)
+  `ATD_COVER(CplQueueFull, cpl_in_valid && !cpl_in_ready, clk_i, rst_ni)
+  `ATD_COVER(CplSourcesCollide, retire_valid && (abort_cpl_valid_i || cpl_valid_i), clk_i, rst_ni)
+  `ATD_COVER(TableLoadAbandoned, tbl_open_cmd && tbl_open_ok && load_active_q, clk_i, rst_ni)
 
 endmodule

@@ -232,5 +232,6 @@ module atd_bound_store
   `ATD_ASSERT(CarriedWindowFits, carried_rd_i |-> carried_rd_win_i < win_num_t'(SegWindows), clk_i,
               rst_ni)
   `ATD_ASSERT(BetaWindowFits, beta_tag_q[1].valid |-> beta_win_fits, clk_i, rst_ni)
+  `ATD_COVER(RelayedBeta, relay_valid_q && !own_beta, clk_i, rst_ni)
 
 endmodule

@@ -219,5 +219,6 @@ module atd_ext_out
   `ATD_ASSERT(WriteHeldWhileStalled,
               wr_req_valid_o && !wr_req_ready_i && !clear_i |=> wr_req_valid_o && $stable
               (wr_req_addr_o) && $stable(wr_req_data_o), clk_i, rst_ni)
+  `ATD_COVER(WriteRefusedStall, wr_req_valid_o && !wr_req_ready_i && !fifo_ready, clk_i, rst_ni)
 
 endmodule

@@ -280,7 +280,7 @@ module atd_siso_ctrl
         cycle_q <= slot_end ? '0 : cycle_q + 1'b1;
         if (slot_end) begin
           slot_q <= slot_q + 1'b1;
-          slot_pos_q <= slot_pos_q + pos_t'(WindowLen);
+          slot_pos_q <= slot_pos_q < len_q ? slot_pos_q + pos_t'(WindowLen) : slot_pos_q;
           desc_q[0] <= desc_new;
           desc_q[1] <= desc_q[0];
           desc_q[2] <= desc_q[1];
@@ -368,8 +368,8 @@ module atd_siso_ctrl
   assign single_window_o = single_window_q;
 
   // checks
-  `ATD_ASSERT(SlotPosBounded, state_q == StRun |-> slot_pos_q <= len_q + pos_t'(5 * WindowLen),
-              clk_i, rst_ni)
+  `ATD_ASSERT(SlotPosBounded, state_q == StRun |-> slot_pos_q <= len_q + pos_t'(WindowLen), clk_i,
+              rst_ni)
   `ATD_ASSERT(FillAheadBounded, state_q == StRun |-> fill_win_q <= slot_q + win_num_t'(2), clk_i,
               rst_ni)
   `ATD_ASSERT(FillOwnsBuffer, issue |-> fill_buf_q == buf_idx_t'(32'(fill_win_q) % NumWindowBufs),
@@ -382,5 +382,10 @@ module atd_siso_ctrl
       go && slot_end && desc_q[0].own |-> fill_win_q > slot_q && complete_i[desc_q[0].buf_idx],
       clk_i, rst_ni)
   `ATD_ASSERT(NoStartWhileBusy, half_start_i |-> state_q == StIdle, clk_i, rst_ni)
+  `ATD_COVER(EngineWithoutSteps, half_start_i && inactive, clk_i, rst_ni)
+  `ATD_COVER(PartialLastWindow,
+             issue && fill_rest == pos_t'(1) && fill_idx_q != step_idx_t'(WindowLen - 1), clk_i,
+             rst_ni)
+  `ATD_COVER(NeighbourAcquisition, acq_tok_o.valid && acq_tok_o.from_bnd, clk_i, rst_ni)
 
 endmodule
