@@ -8,9 +8,14 @@ BUILD := build
 
 # shipped builds of atd_top, each a name and its parameter overrides
 TOP ?= atd_top
-SHIPPED := default engines1
+SHIPPED := default engines1 engines1-w64-l7 engines2-w16-l5 engines4-w48-l6 engines8-w64-l5 engines4-w32-l8
 default_PARAMS :=
 engines1_PARAMS := NUM_ENGINES=1
+engines1-w64-l7_PARAMS := NUM_ENGINES=1 WINDOW_LEN=64 LLR_WIDTH=7 MAX_BLOCK_LEN=1024
+engines2-w16-l5_PARAMS := NUM_ENGINES=2 WINDOW_LEN=16 LLR_WIDTH=5 MAX_BLOCK_LEN=1024
+engines4-w48-l6_PARAMS := NUM_ENGINES=4 WINDOW_LEN=48 LLR_WIDTH=6 MAX_BLOCK_LEN=1024
+engines8-w64-l5_PARAMS := NUM_ENGINES=8 WINDOW_LEN=64 LLR_WIDTH=5 MAX_BLOCK_LEN=1024
+engines4-w32-l8_PARAMS := NUM_ENGINES=4 WINDOW_LEN=32 LLR_WIDTH=8 MAX_BLOCK_LEN=2048
 
 # any other top is checked once, with PARAMS as its overrides
 ifeq ($(TOP),atd_top)
@@ -35,7 +40,7 @@ export PYTHONHASHSEED := 0
 export PYTHONDONTWRITEBYTECODE := 1
 export PYTHONPATH := $(CURDIR)
 
-.PHONY: all lint elab test unit accuracy clean
+.PHONY: all lint elab test unit accuracy mutants clean
 
 all: lint elab test
 
@@ -70,6 +75,20 @@ unit:
 
 accuracy:
 	python3 dv/accuracy/accuracy.py --jobs 6 --report $(BUILD)/accuracy/report.txt
+
+# deliberate one-line rtl faults, each built from its own copy of rtl/ and run against its test
+mutants:
+	python3 dv/mutants/run.py
+
+# back-to-back 16,384-bit jobs at eight engines, reported in build/throughput/report.txt
+.PHONY: throughput
+throughput:
+	ATD_THROUGHPUT=1 $(PYTEST) dv/tests/top/test_top_throughput.py
+
+# line, branch and cover point coverage of the last test runs, in build/coverage/report.txt
+.PHONY: coverage
+coverage:
+	python3 dv/coverage/report.py --build $(BUILD)/coverage
 
 # synthesis and slow-corner timing on asap7 through the stock OpenROAD flow
 SYNTH_DESIGN ?= atd_top

@@ -1,17 +1,24 @@
 import json
 import os
 import re
+import shutil
 import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
-FILELIST = REPO / "rtl" / "atd.f"
-WAIVERS = REPO / "rtl" / "lint" / "verilator.vlt"
-BUILD = REPO / "build"
 
-BUILD_ARGS = ["--assert", "--x-initial", "unique"]
+# ATD_RTL_ROOT points the build at a copy of the tree with its own rtl/, as the mutation runs
+# need. Files the copy lacks, such as testbench sources, still come from the repository.
+ROOT = Path(os.environ.get("ATD_RTL_ROOT", REPO)).resolve()
+FILELIST = ROOT / "rtl" / "atd.f"
+WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
+BUILD = ROOT / "build"
+COVERAGE = ROOT / "build" / "coverage" / "dat"
+
+# line coverage also gives the if, else and ?: branch points, user coverage the cover properties
+BUILD_ARGS = ["--assert", "--x-initial", "unique", "--coverage-line", "--coverage-user"]
 
 
 def read_filelist(path=FILELIST):
@@ -22,12 +29,17 @@ def read_filelist(path=FILELIST):
         if not line:
             continue
         if line.startswith("+incdir+"):
-            includes += [REPO / d for d in line[len("+incdir+") :].split("+") if d]
+            includes += [ROOT / d for d in line[len("+incdir+") :].split("+") if d]
         elif line.startswith(("+", "-")):
             raise ValueError(f"{path}: unsupported entry '{line}'")
         else:
-            sources.append(REPO / line)
+            sources.append(ROOT / line)
     return includes, sources
+
+
+def source_path(name):
+    path = ROOT / name
+    return path if path.exists() else REPO / name
 
 
 def sim_parameters():
@@ -38,7 +50,7 @@ def run_cocotb(test_file, toplevel, parameters=None, sources=None, testcase=None
     test_path = Path(test_file).resolve()
     parameters = dict(parameters or {})
     includes, listed = read_filelist()
-    sources = listed if sources is None else [REPO / source for source in sources]
+    sources = listed if sources is None else [source_path(source) for source in sources]
 
     # one folder per test and parameter set, so parallel workers never share a build
     key = "_".join(f"{name}{value}" for name, value in parameters.items())
@@ -79,3 +91,8 @@ def run_cocotb(test_file, toplevel, parameters=None, sources=None, testcase=None
     total, failed = get_results(results)
     assert total > 0, f"{test_path.name} ran no cocotb test on {toplevel}"
     assert failed == 0, f"{failed} of {total} cocotb tests failed on {toplevel}"
+
+    # each run overwrites coverage.dat in its folder, so passing runs keep a copy named after it
+    COVERAGE.mkdir(parents=True, exist_ok=True)
+    name = os.path.relpath(build_dir, ROOT / "build").replace(os.sep, "--")
+    shutil.copyfile(build_dir / "coverage.dat", COVERAGE / f"{name}.dat")

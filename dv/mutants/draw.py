@@ -290,13 +290,44 @@ def read_table():
     return rows[1:]
 
 
+def removed_rows():
+    lines = TABLE.read_text().splitlines()
+    return [line.split("\t")[1:] for line in lines if line.startswith("# removed\t")]
+
+
+# a row that does not build, or whose line is gone, is moved to a "# removed" comment line, and
+# each such row is replaced by a new line of the same unit and class, drawn from the lines not
+# yet in the table
+def add(pool):
+    rows = read_table()
+    removed = removed_rows()
+    taken = {(row[1], row[2]) for row in rows} | {(row[1], row[2]) for row in removed}
+    number = max(int(row[0][1:]) for row in rows + removed)
+    added = []
+    for kind in ("control", "datapath"):
+        missing = PER_CLASS - sum(row[3] == kind for row in rows)
+        gaps = [row for row in removed if row[3] == kind][-missing:] if missing > 0 else []
+        for gap in gaps:
+            unit = gap[1].split("/")[1]
+            entries = {entry[0]: entry for entry in pool.get((unit, kind), []) if tuple(entry[0].rsplit(":", 1)) not in taken}
+            for key in shuf(list(entries), 1):
+                location, operator, old, new = entries[key]
+                file, line = location.rsplit(":", 1)
+                number += 1
+                taken.add((file, line))
+                added.append([f"M{number:02d}", file, line, kind, old, new, operator, test_of(file.removeprefix("rtl/"))])
+    return added
+
+
 def check():
     failures = 0
     for row in read_table():
         mutant, file, number, old = row[0], row[1], int(row[2]), row[4]
         lines = (REPO / file).read_text().splitlines()
         if number > len(lines) or lines[number - 1].strip() != old:
-            print(f"{mutant}: {file}:{number} no longer reads '{old}'")
+            moved = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+            where = f", the text is now at line {moved[0]}" if len(moved) == 1 else ""
+            print(f"{mutant}: {file}:{number} no longer reads '{old}'{where}")
             failures += 1
     print(f"{len(read_table()) - failures} passed, {failures} failed")
     return failures == 0
@@ -306,6 +337,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--check", action="store_true", help="only check that every old text is at its line")
     parser.add_argument("--stats", action="store_true", help="print the candidate pool sizes")
+    parser.add_argument("--add", action="store_true", help="draw a replacement for every removed row")
     args = parser.parse_args()
 
     if args.check:
@@ -315,6 +347,15 @@ def main():
     if args.stats:
         for unit in UNITS:
             print(unit, *(len(pool.get((unit, kind), [])) for kind in ("control", "datapath")))
+        return
+
+    if args.add:
+        added = add(pool)
+        columns = TABLE.read_text().splitlines()[1].split("\t")
+        with TABLE.open("a") as table:
+            for row in added:
+                table.write("\t".join(row + [""] * (len(columns) - len(row))) + "\n")
+        print(f"{len(added)} mutants added to {TABLE.relative_to(REPO)}")
         return
 
     # a drawn table is never redrawn, so rows stay fixed once committed

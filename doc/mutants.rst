@@ -1,0 +1,205 @@
+Athos-TDEC mutation testing
+===========================
+
+Mutation testing checks that the testbenches notice a fault in the RTL. Each
+mutant is a deliberate test bug: one line of one RTL unit, changed by a fixed
+operator. It is applied to a copy of ``rtl/`` under ``build/mutants/<id>``,
+never to the product sources, and the copy is built and run against the test
+named for it. A mutant is killed when that test fails, whether through a
+scoreboard check, an SVA assertion or a testbench cycle watchdog. A build
+error or a wall-clock time-out is not a kill.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` lists the candidate lines of the units ``in``, ``ilv``,
+``siso``, ``xmem``, ``ctrl``, ``out``, ``regs`` and ``common``. Packages, the
+RAM and reset wrappers and the top level are not drawn. A candidate is an
+``assign`` or procedural assignment line, a continuation line of one, or the
+condition of an ``if`` or ``case``. Declarations, loops, generate conditions,
+assertion macros and the reset condition are never drawn, and a reset value
+only when it belongs to a control signal.
+
+A line is control when it is an ``if`` or ``case`` condition, or when the
+signal it assigns has a state, handshake, counter or enable word in its name
+(the list is ``CONTROL_WORDS`` in the script). Every other line is datapath.
+
+Each class gets 15 lines, split over the units by largest remainder in
+proportion to the unit's number of candidates of that class. Each unit's share
+is drawn with ``shuf -n N --random-source=dv/mutants/seed.bin``, so the draw
+can be repeated from the committed seed file and the RTL it was drawn from.
+The ``common`` unit has 32 control and 5 datapath candidates, below a share of
+one in either class, so it received no line.
+
+The fault of a line is the first operator of the following list that applies,
+at its first match to the right of the assignment.
+
+===== ========= =========================================================
+Order Operator  Change
+===== ========= =========================================================
+1     eq        ``==`` and ``!=`` swapped
+2     lt        ``<`` and ``<=`` swapped (comparisons only)
+3     gt        ``>`` and ``>=`` swapped
+4     logic     ``&&`` and ``||`` swapped
+5     bitwise   binary ``&`` and ``|`` swapped
+6     arith     binary ``+`` and ``-`` swapped
+7     const     a literal outside a select plus one (``'0`` and ``'1``
+                swapped, sized literals wrap at their width)
+8     invert    the condition of an ``if`` negated
+9     index     a constant bit select moved by one (down, or up from 0)
+10    zero      the right-hand side of a one-line assignment replaced by
+                ``'0``, unless it is a named constant
+===== ========= =========================================================
+
+The table ``dv/mutants/mutants.tsv`` was committed before any mutant ran. Its
+first line states that the rows are deliberate test bugs applied only to
+copies. A row leaves the table only when it does not build or its line is
+gone, and it then moves to a ``# removed`` line with the reason.
+``draw.py --add`` draws a replacement of the same unit and class from the
+lines not yet used, so later draws only add rows. ``draw.py --check`` confirms
+that every old text is still at its line, and names the new line of a text
+that an RTL edit has moved.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` over the table, six rows at a
+time. For each row the script copies ``rtl/`` to ``build/mutants/<id>/rtl``,
+replaces the line, and runs the row's pytest node with ``ATD_RTL_ROOT`` set to
+the copy. ``dv/common/runner.py`` then reads the file list, the sources and the
+include directory from the copy, and builds under
+``build/mutants/<id>/build``. Testbench sources still come from the
+repository. A row whose old text is not at its line is reported as not
+applied. The wall-clock limit is 2400 s per row. The log of each row is
+``build/mutants/<id>/run.log`` and the summary is also written to
+``build/mutants/results.tsv``.
+
+The script closes with ``N passed, M failed``. Killed, equivalent and waived
+rows pass, and a survivor, a build error, a time-out or a row that was not
+applied fails, so the target fails on any of them. ``--only M04,M27`` and
+``--units siso,xmem`` select rows.
+
+The column ``test_after_review`` holds the outcome of the review of a
+survivor. It can name the pytest node of a new test, which is then run instead
+of the original one, ``eqy:<module>`` for an equivalence proof, or ``waived``.
+A waiver needs its reason on a ``# waived`` line of the table, and the script
+refuses more than two waivers.
+
+For an ``eqy:`` row the script reads the repository as gold and the mutated
+copy as gate with ``read_slang -D SYNTHESIS``, both at the module's default
+parameters, and runs eqy with the ``sby`` strategy (smtbmc with yices, depth
+5). The ``sat`` strategy is not used, because in a trial it reported a
+deliberately different comparison in ``atd_ext_out`` as equivalent, where the
+``sby`` strategy found the difference.
+
+Results
+-------
+
+The first run used the test of each row as drawn. M17 (``'0`` assigned to an
+unpacked array) and M25 (``'0`` assigned to an enum, Verilator ``ENUMVALUE``)
+did not build and were replaced by M31 and M32. Nine mutants survived. Seven are killed by
+the new tests in ``dv/tests/top/test_top_mutants.py``, one was proved
+equivalent with eqy and one is waived.
+
+===== ===== ======== ======== ============ ============ ===========================
+Id    Unit  Class    Operator First run    Final        Test
+===== ===== ======== ======== ============ ============ ===========================
+M01   in    datapath zero     killed       killed       ``top_puncture``
+M02   in    control  eq       killed       killed       ``top_puncture``
+M03   in    control  logic    killed       killed       ``top_puncture``
+M04   in    datapath zero     survived     killed       ``top_mutants``
+M05   in    control  invert   killed       killed       ``top_blocks``
+M06   ilv   control  invert   killed       killed       ``top_tables``
+M07   ilv   control  const    killed       killed       ``top_tables``
+M08   ilv   datapath const    survived     waived       none
+M09   siso  datapath index    killed       killed       ``atd_siso[2-64-8-1024]``
+M10   siso  datapath zero     killed       killed       ``atd_siso[2-64-8-1024]``
+M11   siso  control  logic    killed       killed       ``atd_siso[2-64-8-1024]``
+M12   siso  control  gt       survived     equivalent   eqy on ``atd_ext_out``
+M13   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
+M14   siso  control  zero     killed       killed       ``atd_siso[2-64-8-1024]``
+M15   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
+M16   siso  datapath zero     killed       killed       ``atd_siso[2-64-8-1024]``
+M17   xmem  datapath zero     build error  removed      none
+M18   xmem  control  arith    killed       killed       ``atd_xmem[2-48-1024]``
+M19   ctrl  datapath zero     survived     killed       ``top_mutants``
+M20   ctrl  datapath zero     survived     killed       ``top_mutants``
+M21   ctrl  control  eq       killed       killed       ``top_stopping``
+M22   ctrl  datapath arith    survived     killed       ``top_mutants``
+M23   ctrl  control  logic    killed       killed       ``top_stopping``
+M24   ctrl  control  zero     killed       killed       ``top_stopping``
+M25   out   control  zero     build error  removed      none
+M26   out   datapath const    survived     killed       ``top_mutants``
+M27   regs  datapath bitwise  survived     killed       ``top_mutants``
+M28   regs  datapath const    killed       killed       ``top_registers``
+M29   regs  control  zero     survived     killed       ``top_mutants``
+M30   regs  control  zero     killed       killed       ``top_registers``
+M31   out   control  zero     killed       killed       ``top_stopping``
+M32   xmem  datapath zero     killed       killed       ``atd_xmem[2-48-1024]``
+===== ===== ======== ======== ============ ============ ===========================
+
+Names starting with ``top_`` are ``dv/tests/top/test_<name>.py`` at
+``NUM_ENGINES`` = 1. ``atd_siso`` and ``atd_xmem`` are the unit testbenches in
+``dv/tests/siso`` and ``dv/tests/xmem`` with their parameters in brackets.
+
+Survivors
+---------
+
+M04 (``atd_in_frame``, ``ended_d`` held at 0) lets the end-of-frame flag fall
+one cycle after the last beat, so a job aborted after its last beat but before
+its load completes reserves its tag. ``abort_after_last_beat`` aborts jobs
+one to four cycles after the last beat is taken and then pushes the same tag,
+which must be accepted.
+
+M19 and M20 (``atd_crc``) break the bit-serial steps of a last CRC unit shorter
+than sixteen decisions. No drawn test enabled the CRC.
+``crc_with_short_last_unit`` runs jobs of 100 and 41 bits with a correct CRC of
+degree 8, 16 and 24 and one with a wrong CRC.
+
+M22 (``atd_iter_ctrl``) changes the halves reported when an abort arrives in
+the cycle its half reaches the barrier. ``abort_at_half_end`` aborts 25 copies
+of one job, each one cycle later, across the end of a half, and requires the
+reported halves to rise once, from the cut half to the next, and never fall.
+
+M26 (``atd_out_stage``) sets the soft lanes past K to all ones. The drawn test
+uses only block lengths that are multiples of 16, and
+``crc_with_short_last_unit`` sends soft output for K = 100 and K = 41.
+
+M27 (``atd_desc_queue``) never marks a queued job as aborted.
+``abort_waiting_jobs`` keeps both channel buffers busy, so a fourth job stays
+in the descriptor queue, and aborts it and the job the input stage holds.
+
+M29 (``atd_regs``) sends the data requests of a table load with table 0
+whatever table was opened. The interleaver takes the table from the open
+request, so the packet and status stay the same.
+``table_requests_name_their_table`` checks the table select of every request on
+the port from the register file to the interleaver during loads of both
+tables.
+
+M12 (``atd_ext_out``, ``>`` made ``>=`` in the soft-output clamp) is
+equivalent, because an APP value equal to the clamp limit gives the same soft
+value on either branch. eqy proves ``atd_ext_out`` equivalent with the mutant.
+
+Waivers
+-------
+
+====== ==================================================================
+Id     Reason
+====== ==================================================================
+M08    Equivalent. ``issued_all_q`` is read only in ``StLoad``, and the only
+       way into ``StLoad`` is a table open, which clears it, so the value
+       the mutant leaves after a completed load is never seen. eqy fails on
+       the partition of ``issued_all_d``, and with ``issued_all_*`` left
+       unmatched it fails on ``req_ready_o``, because the state is then a
+       free input of the partition and the invariant spans the
+       ``StPrepare`` cycles.
+====== ==================================================================
+
+Run time
+--------
+
+``make mutants`` over the reviewed table took 12 min 37 s of wall time on an
+8-core machine shared with other builds (load average 50 to 87). A row on a
+top-level test takes about 150 s including its Verilator build, a row on the
+``atd_xmem`` testbench about 50 s, and the eqy proof of M12 about 6 min. The
+first run of the drawn table, with the shorter original tests, took 9 min.
