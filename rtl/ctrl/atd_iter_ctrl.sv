@@ -283,15 +283,9 @@ module atd_iter_ctrl
           end_decides_d = 1'b0;
 
           // jobs that never decode hold no channel buffer and no output half
-          if (loaded_i.config_error || loaded_i.table_error || loaded_i.aborted) begin
+          if (loaded_i.config_error || loaded_i.table_error) begin
             state_d = StFinish;
-            if (loaded_i.config_error) begin
-              end_result_d = ResConfigError;
-            end else if (loaded_i.table_error) begin
-              end_result_d = ResTableError;
-            end else begin
-              end_result_d = ResAborted;
-            end
+            end_result_d = loaded_i.config_error ? ResConfigError : ResTableError;
           end else begin
             state_d = StStart;
             out_buf_d = next_buf_q;
@@ -581,7 +575,7 @@ module atd_iter_ctrl
   // checks
   `ATD_ASSERT(
       LoadedJobLegal,
-      loaded_valid_i && !loaded_i.config_error && !loaded_i.table_error && !loaded_i.aborted |-> 32'(loaded_i.desc.word0.block_len) <= MaxBlockLen && 32'(loaded_i.seg_len) % WindowLen == 0 && loaded_i.num_active != '0 && 32'(loaded_i.num_active) <= P && 32'(loaded_i.seg_len) * 32'(loaded_i.num_active) >= 32'(loaded_i.desc.word0.block_len) && 32'(loaded_i.seg_len) * (32'(loaded_i.num_active) - 1) < 32'(loaded_i.desc.word0.block_len),
+      loaded_valid_i && !loaded_i.config_error && !loaded_i.table_error |-> 32'(loaded_i.desc.word0.block_len) <= MaxBlockLen && 32'(loaded_i.seg_len) % WindowLen == 0 && loaded_i.num_active != '0 && 32'(loaded_i.num_active) <= P && 32'(loaded_i.seg_len) * 32'(loaded_i.num_active) >= 32'(loaded_i.desc.word0.block_len) && 32'(loaded_i.seg_len) * (32'(loaded_i.num_active) - 1) < 32'(loaded_i.desc.word0.block_len),
       clk_i, rst_ni)
   `ATD_ASSERT(OneHalfAtATime, half_start_o |-> !$past(running_q), clk_i, rst_ni)
   `ATD_ASSERT(NoStartWhileBusy, half_start_o |-> (eng_done_i | ~$past(run_mask_q)) == '1, clk_i,

@@ -170,7 +170,6 @@ package atd_pkg;
     job_desc_t desc;
     logic config_error;
     logic table_error;
-    logic aborted;
     logic length_error;
     logic chan_buf;
     block_len_t seg_len;
