@@ -1,0 +1,50 @@
+ATD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= atd_top
+
+# full: the largest build, for synthesis and timing
+# layout: two engines and 2,048-step blocks, small enough for place and route
+ATD_CONFIG ?= full
+export FLOW_VARIANT = $(ATD_CONFIG)
+ifeq ($(ATD_CONFIG),full)
+ATD_PARAMS := NUM_ENGINES 8 WINDOW_LEN 32 LLR_WIDTH 8 MAX_BLOCK_LEN 16384
+else ifeq ($(ATD_CONFIG),layout)
+ATD_PARAMS := NUM_ENGINES 2 WINDOW_LEN 32 LLR_WIDTH 8 MAX_BLOCK_LEN 2048
+else
+$(error ATD_CONFIG must be full or layout)
+endif
+
+# sources from the project file list
+ATD_FILELIST := $(shell sed -e 's://.*::' $(ATD_ROOT)/rtl/atd.f)
+ATD_INCDIRS := $(subst +, ,$(patsubst +incdir+%,%,$(filter +incdir+%,$(ATD_FILELIST))))
+export VERILOG_FILES = $(addprefix $(ATD_ROOT)/,$(filter-out +%,$(ATD_FILELIST)))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(ATD_ROOT)/,$(ATD_INCDIRS))
+export VERILOG_DEFINES = -D ATD_ASAP7_MACROS -D SYNTHESIS
+ifeq ($(DESIGN_NAME),atd_top)
+export VERILOG_TOP_PARAMS = $(ATD_PARAMS)
+endif
+export SDC_FILE = $(ATD_ROOT)/syn/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# every macro the RAM wrappers can pick, so that any parameter set links
+ATD_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(ATD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ATD_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# the wrappers choose tilings with this halo, see HaloNm in rtl/wrap
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+# the fakeram libraries have a single corner, so the same views serve both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
