@@ -90,6 +90,19 @@ throughput:
 coverage:
 	python3 dv/coverage/report.py --build $(BUILD)/coverage
 
+# formal proofs at small sizes, each sby file run from the repository root into build/formal
+FORMAL_JOBS := $(sort $(wildcard formal/*.sby))
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
+
+.PHONY: formal
+formal:
+	$(if $(FORMAL_JOBS),,$(error no formal/*.sby found))
+	@for tool in $(FORMAL_TOOLS); do command -v $$tool > /dev/null || { echo "$$tool not found"; exit 1; }; done
+	@mkdir -p $(BUILD)/formal
+	for job in $(FORMAL_JOBS); do \
+	  TMPDIR=/tmp sby -f -j 4 --prefix $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	done
+
 # synthesis and slow-corner timing on asap7 through the stock OpenROAD flow
 SYNTH_DESIGN ?= atd_top
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -246,7 +246,8 @@ holds steps p*S .. min((p+1)*S, K) - 1, and A = ceil(K / S) segments are not
 empty. Window m holds steps m*W .. e(m) - 1 with e(m) = min((m+1)*W, K), so
 windows are aligned to W over the whole block and never cross a segment
 boundary. The same cut applies in both decoders, D1 in natural order k and D2
-in interleaved order j.
+in interleaved order j. The memories X and Y are cut the same way into P
+banks, bank b holding entries b*S to (b+1)*S - 1.
 
 Half-iterations
 ~~~~~~~~~~~~~~~

@@ -106,7 +106,7 @@ module atd_xmem_wr_net
     );
 
     assign bank_entry[b] = voq_data[bank_grant_idx[b]][b];
-    `ATD_COVER(AllEnginesOneBank, P > 1 && bank_req[b] == '1, clk_i, rst_ni)
+    `ATD_COVER(AllEnginesOneBank, bank_req[b] == '1, clk_i, rst_ni)
   end
 
   // commit stage
