@@ -26,7 +26,7 @@ Findings
      - serious
      - The output buffer is double-buffered, the CRC reads its own job's half,
        and a job's first CRC check waits for the previous job's final one.
-     - not built yet (CRC unit and its test)
+     - ``test_top_crc`` (long_then_short)
    * - R2
      - With packets matched to jobs by order alone, one lost TLAST shifted
        every later packet onto the wrong job without any flag.
@@ -34,57 +34,57 @@ Findings
      - Every input beat carries the job tag in TID and TUSER marks the first
        beat. Beats that do not start or continue the expected packet are
        discarded and counted.
-     - not built yet (framing tests with dropped TLAST, dropped and duplicated
-       packets, reset in mid-packet)
+     - ``test_top_framing`` (missing_tlast, lost_packet, duplicated_packet,
+       early_tlast) and ``test_top_reset`` (reset_during_input)
    * - R3
      - A job whose packet stopped in mid-stream could not be aborted, so every
        job behind it waited forever.
      - serious
      - Abort names a tag and acts wherever the job is. A queued or loading job
        completes as aborted at once.
-     - not built yet (abort tests)
+     - ``test_top_abort`` (abort_queued, abort_loading, abort_loaded,
+       abort_decoding)
    * - R4
      - An all-erased block gave all-zero LLRs, both decoders chose the same
        tie, and the block was reported converged.
      - serious
      - A zero D1 a-posteriori LLR counts as a stability mismatch and blocks a
        CRC stop. The CRC initial value is a job field.
-     - not built yet (all-erased jobs with stability and CRC stopping)
+     - ``test_top_crc`` (all_erased)
    * - R5
      - A 4-bit extrinsic scale could not express 1.0, so writing 16 gave no
        extrinsic exchange.
      - minor
      - The scale is a 5-bit field with legal values 1 to 16. Other values are
        configuration errors.
-     - top-level scale tests (16, 12, 11); the rejection of 0 and 17 is not
-       built yet
+     - ``test_top_algorithms`` (scales 16, 12 and 11) and ``test_top_errors``
+       (configuration_errors, scales 0 and 17)
    * - R6
      - Without acquisition across a segment boundary, the last window of each
        segment started its backward recursion uniform in the first iteration.
      - serious
      - Engine p+1 copies its first window into engine p's boundary buffer at
        the start of each half, and engine p runs a W-step acquisition over it.
-     - not built yet (bit-exact tests at K = 200 and 1,000 with eight engines,
-       and the accuracy run)
+     - ``test_top_engines8`` (K = 200 and 1,000) and ``make accuracy``
    * - R7
      - The cycle bound ignored the drain of an earlier long packet, which a
        short job's third half had to wait for.
      - serious
      - The output buffer is double-buffered, and the bound adds the drain of
        the packet two jobs back and the previous job's final CRC.
-     - the bound is stated in the specification; its test is being written
+     - ``test_top_bound`` (completion_within_bound)
    * - R8
      - A cap of N runs N full iterations and one closing D1, 2N+1 halves.
      - minor
      - Kept, because decisions must come from a natural-order half. The
        specification states it and the status reports halves.
-     - top-level cap tests (cap 1 and cap 15 report 3 and 31 halves)
+     - ``test_top_stopping`` (iteration_caps: cap 1 and cap 15 report 3 and 31 halves)
    * - R9
      - The plan allowed only power-of-two window lengths.
      - minor
      - Any multiple of 16 from 16 to 64, with S found by a sequential
        compare-and-subtract.
-     - not built yet (parameter sweep with W = 48)
+     - ``test_top_sweep`` (a build with W = 48) and the W = 48 lint and elab build
    * - R10
      - An ACS loop with two carry-propagate adds in series missed 533 MHz.
      - serious
@@ -92,23 +92,22 @@ Findings
        folded into the next step's carry-save stage, leaving one
        carry-propagate add in the loop. LLR-tree max* nodes are split the same
        way.
-     - not run yet (synthesis with timing at the slow corner)
+     - ``make synth``, see the README for the result
    * - R11
      - A 16-bit-per-cycle CRC with a run-time polynomial cannot close timing
        when unrolled.
      - serious
      - The 16-step update matrices are built from the polynomial at job start,
        so each cycle is an AND and an XOR tree.
-     - not built yet (CRC unit, its timing run and CRC tests of degree 8, 16,
-       24 and 32)
+     - ``test_top_crc`` (crc_stop, degrees 8, 16, 24 and 32) and ``make synth``,
+       which found no failing path in the CRC unit
    * - R12
      - Without read-ahead, each D2 window waited for its busiest bank and the
        network ran near 69 % efficiency.
      - minor
      - A fifth window buffer lets the reads of the next window issue while the
        current one is still landing.
-     - network testbench efficiency measurement; the top-level throughput
-       test is not built yet
+     - ``test_atd_xmem`` (random_permutation) and ``make throughput``
    * - S1
      - Jobs 1 to 3 are queued and packet 1 is lost. The input stage waits for
        a first beat tagged 1 and discards packets 2 and 3 as strays, so every
