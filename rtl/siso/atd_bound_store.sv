@@ -51,6 +51,8 @@ module atd_bound_store
   localparam int unsigned BoundVecWidth = $bits(bound_vec_t);
 
   // conversion to stored form, sat10 of the metric relative to state 0
+  // The captured vector is kept split as it leaves the ACS and converted in the next cycle,
+  // to keep the ACS step and the relative sum out of one cycle.
   typedef struct packed {
     logic     valid;
     win_num_t win;
@@ -58,8 +60,8 @@ module atd_bound_store
 
   cap_tag_t beta_tag_q[2];
   cap_tag_t alpha_tag_q[2];
-  metric_vec_t beta_rel_q;
-  metric_vec_t alpha_rel_q;
+  split_vec_t beta_cap_q;
+  split_vec_t alpha_cap_q;
   bound_vec_t beta_bound_q;
   bound_vec_t alpha_bound_q;
 
@@ -95,16 +97,16 @@ module atd_bound_store
 
   always_ff @(posedge clk_i) begin
     if (beta_cap_i) begin
-      beta_rel_q <= relative(beta_cap_vec_i);
+      beta_cap_q <= beta_cap_vec_i;
     end
     if (beta_tag_q[0].valid) begin
-      beta_bound_q <= to_bound(beta_rel_q);
+      beta_bound_q <= to_bound(relative(beta_cap_q));
     end
     if (alpha_cap_i) begin
-      alpha_rel_q <= relative(alpha_cap_vec_i);
+      alpha_cap_q <= alpha_cap_vec_i;
     end
     if (alpha_tag_q[0].valid) begin
-      alpha_bound_q <= to_bound(alpha_rel_q);
+      alpha_bound_q <= to_bound(relative(alpha_cap_q));
     end
   end
 

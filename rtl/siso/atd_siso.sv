@@ -345,7 +345,8 @@ module atd_siso
   metric_vec_t acq_start;
   metric_vec_t fwd_start;
   metric_vec_t bwd_start;
-  metric_vec_t acq_result_q;
+  split_vec_t acq_result_q;
+  metric_vec_t acq_result;
   logic acq_step;
   logic acq_load;
   logic fwd_step;
@@ -388,7 +389,7 @@ module atd_siso
       .nbr_beta_i        (nbr_beta_i)
   );
 
-  assign bwd_start = bwd_src == StartTail ? tail_beta : acq_result_q;
+  assign bwd_start = bwd_src == StartTail ? tail_beta : acq_result;
 
   // acquisition
   assign acq_load  = go && acq_tok_q[1].valid && acq_tok_q[1].first && !acq_tok_q[1].bnd_copy;
@@ -413,11 +414,17 @@ module atd_siso
       .next_o    (acq_next)
   );
 
+  // The result is registered split and resolved behind the register, to keep the ACS step and
+  // the resolving add out of one cycle.
   always_ff @(posedge clk_i) begin
     if (acq_step && acq_tok_q[2].last) begin
-      for (int unsigned s = 0; s < NumStates; s++) begin
-        acq_result_q[s] <= resolve(acq_next[s]);
-      end
+      acq_result_q <= acq_next;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumStates; s++) begin
+      acq_result[s] = resolve(acq_result_q[s]);
     end
   end
 
