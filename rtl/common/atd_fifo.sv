@@ -96,4 +96,33 @@ module atd_fifo #(
   `ATD_ASSERT(ReadPtrInRange, 32'(rd_ptr_q) < Depth, clk_i, rst_ni)
   `ATD_ASSERT(OutputHeld, stalled |=> out_valid_o && $stable(out_data_o), clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // one entry at a time is followed to the output
+  logic track_q;
+  logic [Width-1:0] track_data_q;
+  logic [CountWidth-1:0] track_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= 1'b0;
+      track_data_q <= '0;
+      track_ahead_q <= '0;
+    end else if (clear_i) begin
+      track_q <= 1'b0;
+    end else if (!track_q && push) begin
+      track_q <= 1'b1;
+      track_data_q <= in_data_i;
+      track_ahead_q <= count_q - CountWidth'(pop);
+    end else if (track_q && pop) begin
+      track_q <= track_ahead_q != '0;
+      track_ahead_q <= track_ahead_q - 1'b1;
+    end
+  end
+
+  `ATD_ASSERT(TrackedStillQueued, track_q |-> track_ahead_q < count_q, clk_i, rst_ni)
+  `ATD_ASSERT(TrackedLeavesInOrder,
+              track_q && track_ahead_q == '0 |-> out_valid_o && out_data_o == track_data_q, clk_i,
+              rst_ni)
+`endif
+
 endmodule

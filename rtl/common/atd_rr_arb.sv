@@ -49,4 +49,25 @@ module atd_rr_arb #(
   `ATD_ASSERT(GrantOnlyWithReq, !grant_valid_o |-> grant_o == '0, clk_i, rst_ni)
   `ATD_ASSERT(GrantSubsetOfReq, (grant_o & ~req_i) == '0, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // advancing cycles each held request has gone without a grant
+  localparam int unsigned WaitWidth = $clog2(NumReq + 1);
+
+  logic [WaitWidth-1:0] wait_q[NumReq];
+
+  for (genvar i = 0; i < NumReq; i++) begin : gen_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[i] <= '0;
+      end else if (!req_i[i] || grant_o[i]) begin
+        wait_q[i] <= '0;
+      end else if (advance_i && 32'(wait_q[i]) < NumReq) begin
+        wait_q[i] <= wait_q[i] + 1'b1;
+      end
+    end
+
+    `ATD_ASSERT(GrantWithinNumReq, 32'(wait_q[i]) < NumReq, clk_i, rst_ni)
+  end
+`endif
+
 endmodule

@@ -176,4 +176,63 @@ module atd_desc_queue
   `ATD_COVER(DescQueueFull, valid_q[Depth-1], clk_i, rst_ni)
   `ATD_COVER(AbortMeetsHead, abort_match[0] && job_ready_i, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // one job at a time is followed through the queue by its slot
+  localparam int unsigned SlotWidth = $clog2(Depth);
+
+  logic track_q;
+  logic track_aborted_q;
+  logic [SlotWidth-1:0] track_slot_q;
+  tag_t track_tag_q;
+  logic track_leaves;
+  logic [SlotWidth-1:0] track_slot_next;
+
+  assign track_leaves = track_aborted_q ? retire && retire_onehot[track_slot_q] :
+      pop && track_slot_q == '0;
+
+  always_comb begin
+    track_slot_next = track_slot_q;
+    if (retire && (retire_onehot & ((Depth'(1) << track_slot_q) - 1'b1)) != '0) begin
+      track_slot_next -= 1'b1;
+    end
+    if (pop) begin
+      track_slot_next -= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= 1'b0;
+      track_aborted_q <= 1'b0;
+      track_slot_q <= '0;
+      track_tag_q <= '0;
+    end else if (!track_q) begin
+      if (push) begin
+        track_q <= 1'b1;
+        track_aborted_q <= 1'b0;
+        track_slot_q <= SlotWidth'($countones(valid_q) - 32'(pop) - 32'(retire));
+        track_tag_q <= push_desc_i.word1.tag;
+      end
+    end else if (track_leaves) begin
+      track_q <= 1'b0;
+    end else begin
+      track_aborted_q <= track_aborted_q || abort_match[track_slot_q];
+      track_slot_q <= track_slot_next;
+    end
+  end
+
+  `ATD_ASSERT(
+      TrackedJobInSlot,
+      track_q |-> valid_q[track_slot_q] && entry_q[track_slot_q].word1.tag == track_tag_q && aborted_q[track_slot_q] == track_aborted_q,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      AbortFindsTrackedJob,
+      track_q && !track_aborted_q && abort_valid_i && abort_tag_i == track_tag_q |-> abort_match == (Depth'(1) << track_slot_q),
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedJobTakenLive,
+      track_q && pop && track_slot_q == '0 |-> !track_aborted_q && job_o.word1.tag == track_tag_q,
+      clk_i, rst_ni)
+`endif
+
 endmodule

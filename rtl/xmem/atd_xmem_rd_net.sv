@@ -292,6 +292,108 @@ module atd_xmem_rd_net
   for (genvar b = 0; b < P; b++) begin : gen_bank_checks
     `ATD_ASSERT(OneReadPerBank, $onehot0(bank_grant[b]), clk_i, rst_ni)
   end
+
+  `ATD_ASSERT(FlushEmpties, abort_i |=> idle_o && rsp_valid_o == '0 && bank_en_o == '0, clk_i,
+              rst_ni)
+
+  // one accepted read at a time is followed to its response
+  typedef enum logic [2:0] {
+    TrackIdle,
+    TrackQueued,
+    TrackAccess,
+    TrackData,
+    TrackReturn,
+    TrackOut
+  } track_e;
+
+  localparam int unsigned TrackAheadWidth = ReqCountWidth > RspCountWidth ? ReqCountWidth :
+      RspCountWidth;
+
+  logic [P-1:0] track_offer;
+  logic [P-1:0] track_pick;
+  track_e track_q;
+  engine_sel_t track_engine_q;
+  engine_sel_t track_bank_q;
+  req_entry_t track_req_q;
+  ext_word_t track_data_q;
+  logic [TrackAheadWidth-1:0] track_ahead_q;
+
+  assign track_offer = req_valid_i & req_ready_o;
+  assign track_pick  = track_offer & (~track_offer + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= TrackIdle;
+      track_engine_q <= '0;
+      track_bank_q <= '0;
+      track_req_q <= '0;
+      track_data_q <= '0;
+      track_ahead_q <= '0;
+    end else if (abort_i) begin
+      track_q <= TrackIdle;
+    end else begin
+      unique case (track_q)
+        TrackIdle: begin
+          for (int unsigned e = 0; e < P; e++) begin
+            if (track_pick[e]) begin
+              track_q <= TrackQueued;
+              track_engine_q <= engine_sel_t'(e);
+              track_bank_q <= engine_sel_t'(req_addr_i[e].bank);
+              track_req_q.tag <= req_tag_i[e];
+              track_req_q.offset <= req_addr_i[e].offset[AddrWidth-1:0];
+              track_ahead_q <= TrackAheadWidth'(voq_count[e][engine_sel_t'(req_addr_i[e].bank)]) -
+                  TrackAheadWidth'(voq_pop[e][engine_sel_t'(req_addr_i[e].bank)]);
+            end
+          end
+        end
+        TrackQueued: begin
+          if (voq_pop[track_engine_q][track_bank_q]) begin
+            track_q <= track_ahead_q == '0 ? TrackAccess : TrackQueued;
+            track_ahead_q <= track_ahead_q - 1'b1;
+          end
+        end
+        TrackAccess: track_q <= TrackData;
+        TrackData: begin
+          track_q <= TrackReturn;
+          track_data_q <= bank_data_i[track_bank_q];
+          track_ahead_q <= TrackAheadWidth'(rq_count[track_bank_q][track_engine_q]) -
+              TrackAheadWidth'(rq_pop[track_bank_q][track_engine_q]);
+        end
+        TrackReturn: begin
+          if (rq_pop[track_bank_q][track_engine_q]) begin
+            track_q <= track_ahead_q == '0 ? TrackOut : TrackReturn;
+            track_ahead_q <= track_ahead_q - 1'b1;
+          end
+        end
+        default: track_q <= TrackIdle;
+      endcase
+    end
+  end
+
+  `ATD_ASSERT(
+      TrackedReadQueued,
+      track_q == TrackQueued |-> track_ahead_q < TrackAheadWidth'(voq_count[track_engine_q][track_bank_q]),
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedReadAtHead,
+      track_q == TrackQueued && track_ahead_q == '0 |-> voq_data[track_engine_q][track_bank_q] == track_req_q,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedReadAccess,
+      track_q == TrackAccess |-> acc_valid_q[track_bank_q] && acc_engine_q[track_bank_q] == track_engine_q && acc_tag_q[track_bank_q] == track_req_q.tag && acc_addr_q[track_bank_q] == track_req_q.offset,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedReadData,
+      track_q == TrackData |-> dat_valid_q[track_bank_q] && dat_engine_q[track_bank_q] == track_engine_q && dat_tag_q[track_bank_q] == track_req_q.tag,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedReadReturned,
+      track_q == TrackReturn |-> track_ahead_q < TrackAheadWidth'(rq_count[track_bank_q][track_engine_q]),
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedReadAnswered,
+      track_q == TrackOut |-> rsp_valid_q[track_engine_q] && rsp_tag_q[track_engine_q] == track_req_q.tag && rsp_data_q[track_engine_q] == track_data_q,
+      clk_i, rst_ni)
 `endif
 
 endmodule

@@ -195,6 +195,108 @@ module atd_xmem_wr_net
   for (genvar b = 0; b < P; b++) begin : gen_bank_checks
     `ATD_ASSERT(OneCommitPerBank, $onehot0(bank_grant[b]), clk_i, rst_ni)
   end
+
+  `ATD_ASSERT(FlushEmpties, abort_i |=> idle_o && bank_en_o == '0, clk_i, rst_ni)
+  `ATD_ASSERT(CommitCountRestarts, start_i |=> commit_count_q == '0, clk_i, rst_ni)
+  `ATD_ASSERT(CommitCountFollowsBanks, !start_i |=> commit_count_q == $past(commit_count_q)
+                                       + block_len_t'($countones($past(cmt_valid_q))), clk_i,
+              rst_ni)
+
+  // one accepted write at a time is followed to its commit
+  localparam int unsigned CommitBound = P * ReqDepth + 1;
+  localparam int unsigned TrackAgeWidth = $clog2(CommitBound + 2);
+
+  typedef logic [EngineSelWidth-1:0] engine_sel_t;
+
+  logic [P-1:0] track_offer;
+  logic [P-1:0] track_pick;
+  logic track_q;
+  logic track_queued_q;
+  engine_sel_t track_engine_q;
+  engine_sel_t track_bank_q;
+  wr_entry_t track_entry_q;
+  logic [QueueCountWidth-1:0] track_ahead_q;
+  logic [TrackAgeWidth-1:0] track_age_q;
+
+  assign track_offer = req_valid_i & req_ready_o;
+  assign track_pick  = track_offer & (~track_offer + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q <= 1'b0;
+      track_queued_q <= 1'b0;
+      track_engine_q <= '0;
+      track_bank_q <= '0;
+      track_entry_q <= '0;
+      track_ahead_q <= '0;
+      track_age_q <= '0;
+    end else if (abort_i) begin
+      track_q <= 1'b0;
+    end else if (!track_q) begin
+      for (int unsigned e = 0; e < P; e++) begin
+        if (track_pick[e]) begin
+          track_q <= 1'b1;
+          track_queued_q <= 1'b1;
+          track_age_q <= TrackAgeWidth'(1);
+          track_engine_q <= engine_sel_t'(e);
+          track_bank_q <= engine_sel_t'(req_addr_i[e].bank);
+          track_entry_q.data <= req_data_i[e];
+          track_entry_q.offset <= req_addr_i[e].offset[AddrWidth-1:0];
+          track_ahead_q <= voq_count[e][engine_sel_t'(req_addr_i[e].bank)] -
+              QueueCountWidth'(voq_pop[e][engine_sel_t'(req_addr_i[e].bank)]);
+        end
+      end
+    end else begin
+      if (32'(track_age_q) <= CommitBound) begin
+        track_age_q <= track_age_q + 1'b1;
+      end
+      if (!track_queued_q) begin
+        track_q <= 1'b0;
+      end else if (voq_pop[track_engine_q][track_bank_q]) begin
+        track_queued_q <= track_ahead_q != '0;
+        track_ahead_q  <= track_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  `ATD_ASSERT(TrackedWriteQueued,
+              track_q && track_queued_q |-> track_ahead_q < voq_count[track_engine_q][track_bank_q],
+              clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedWriteAtHead,
+      track_q && track_queued_q && track_ahead_q == '0 |-> voq_data[track_engine_q][track_bank_q] == track_entry_q,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedWriteCommitted,
+      track_q && !track_queued_q |-> cmt_valid_q[track_bank_q] && cmt_addr_q[track_bank_q] == track_entry_q.offset && cmt_data_q[track_bank_q] == track_entry_q.data,
+      clk_i, rst_ni)
+  `ATD_ASSERT(CommitWithinBound, track_q |-> 32'(track_age_q) <= CommitBound, clk_i, rst_ni)
+
+  // cycles each offer has been refused on one bank
+  localparam int unsigned AcceptBound = P;
+
+  logic [TrackAgeWidth-1:0] refused_q[P];
+  bank_t refused_bank_q[P];
+
+  for (genvar e = 0; e < P; e++) begin : gen_refused
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        refused_q[e] <= '0;
+        refused_bank_q[e] <= '0;
+      end else begin
+        refused_bank_q[e] <= req_addr_i[e].bank;
+        if (!req_valid_i[e] || req_ready_o[e]) begin
+          refused_q[e] <= '0;
+        end else if (refused_q[e] == '0 || req_addr_i[e].bank != refused_bank_q[e]) begin
+          refused_q[e] <= TrackAgeWidth'(1);
+        end else if (32'(refused_q[e]) <= AcceptBound) begin
+          refused_q[e] <= refused_q[e] + 1'b1;
+        end
+      end
+    end
+
+    `ATD_ASSERT(HeldOfferAccepted, 32'(refused_q[e]) <= AcceptBound, clk_i, rst_ni)
+  end
 `endif
 
 endmodule

@@ -1,0 +1,199 @@
+Formal proofs
+=============
+
+The queueing units of the decoder are proved with SymbiYosys at small
+parameter values: the extrinsic write and read networks, the FIFO and
+round-robin arbiter they are built from, and the descriptor queue. Each unit is
+read unchanged from ``rtl/`` and instantiated in a harness
+``formal/atd_fv_<unit>.sv``, which drives it with free inputs, holds the
+assumptions about its environment and states the properties as immediate
+assertions. Sources are read with ``read_slang -D SYNTHESIS``, so the concurrent
+checks of the RTL are left out of the proofs and run in simulation instead.
+
+``make formal`` runs every ``formal/*.sby`` from the repository root, with one
+work folder per task in ``build/formal/``. It fails when a task fails, ends
+undecided or cannot run, or when ``sby``, ``yosys``, ``yosys-abc``,
+``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run takes about 45 s
+on four cores.
+
+Method
+------
+
+Reset is applied in the first cycle only. Every harness then follows one or two
+entries through the unit instead of modelling its whole contents:
+
+* The networks never look at the data word of a write or the tag of a read, so
+  bit 0 marks the tracked request. An arbitrary accepted request sets it and
+  every other accepted request clears it. The harness records the engine, bank,
+  offset and word or tag of the marked request and checks whatever leaves the
+  unit with the mark.
+* The FIFO harness picks two pushes with free inputs, records their words and
+  counts the entries ahead of each.
+* The descriptor queue harness marks two jobs with bits 0 and 1 of
+  ``crc_init``, which the queue never looks at.
+
+Latency is measured from the cycle in which the request is accepted to the cycle
+in which it leaves the unit (a bank enable of the write network, a response of
+the read network, a grant of the arbiter). A bound of N cycles means a request
+accepted in cycle t has left by cycle t + N.
+
+The network proofs use k-induction of depth 3. Their harnesses add
+strengthening invariants under ``FV_INDUCTION`` and read the state of the
+network through hierarchical references. The invariants cover the FIFO pointers
+and counts, the form of the arbiter priority masks, where the marked entry can
+be and a rank that bounds its remaining wait. They are proved along with the
+properties, so the results do not depend on them being assumed. The FIFO,
+arbiter and descriptor queue are small enough for ``abc pdr``, which needs no
+invariants.
+
+Environment
+-----------
+
+=================== =========================================================
+Unit                Assumption
+=================== =========================================================
+write, read network A valid request names a bank below NumEngines and an
+                    offset below BankDepth. At most one accepted request is
+                    marked while the tracked one is in flight.
+read network        The bank returns, one cycle after its enable, a word that
+                    is a function of bank and offset chosen by the solver.
+descriptor queue    A pushed tag differs from the tag of every valid entry,
+                    aborted entries that wait for their record included.
+descriptor queue    For the bound only: ``job_ready_i`` and
+                    ``retire_ready_i`` are always high and no abort is issued.
+=================== =========================================================
+
+The networks need no fairness assumption. The banks accept a write every cycle
+and the engines accept every response, so a request in flight never waits on
+the environment.
+
+Results
+-------
+
+Sizes: the write network runs with NumEngines 2, BankDepth 4 and ReqDepth 4.
+The read network runs with NumEngines 2, BankDepth 4, ReqDepth 4, RspDepth 2
+and RspDepthOwn 4, the depths that ``atd_xmem`` uses. The FIFO holds 4-bit
+words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 14 16 18
+
+   * - Unit
+     - Property
+     - Size
+     - Proof
+     - SVA twin
+   * - atd_fifo
+     - Entries leave in push order with their words, none lost or repeated,
+       the tracked entry stays counted until it leaves
+     - Depth 1, 3, 4
+     - unbounded, abc pdr
+     - ``TrackedStillQueued``, ``TrackedLeavesInOrder``
+   * - atd_fifo
+     - Count within Depth, ready exactly when not full, valid exactly when not
+       empty
+     - Depth 1, 3, 4
+     - unbounded, abc pdr
+     - ``CountInRange``, ``NoPushWhenFull``, ``NoPopWhenEmpty``
+   * - atd_rr_arb
+     - A request held high is refused in at most NumReq − 1 advancing cycles
+     - NumReq 2, 3, 5, 8
+     - unbounded, abc pdr
+     - ``GrantWithinNumReq``
+   * - atd_rr_arb
+     - Grant one-hot, only to requesters, present exactly when a request is,
+       index matching the grant
+     - NumReq 2, 3, 5, 8
+     - unbounded, abc pdr
+     - ``GrantOneHot``, ``GrantOnlyWithReq``, ``GrantSubsetOfReq``
+   * - atd_xmem_wr_net
+     - An accepted write is committed exactly once, in one bank, to its bank
+       and offset with its word, and ``idle_o`` stays low until then
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``TrackedWriteQueued``, ``TrackedWriteAtHead``,
+       ``TrackedWriteCommitted``, ``OneCommitPerBank``
+   * - atd_xmem_wr_net
+     - An accepted write is committed within 9 cycles
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``CommitWithinBound``
+   * - atd_xmem_wr_net
+     - An offer held on one bank is refused for at most 1 cycle
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``HeldOfferAccepted`` (checks NumEngines cycles)
+   * - atd_xmem_wr_net
+     - Commits never exceed accepted writes, and ``idle_o`` means every
+       accepted write is committed
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``CommitsFollowAccepts``, ``IdleCommittedAll``
+   * - atd_xmem_wr_net
+     - The cycle after ``abort_i`` the network is idle and writes no bank.
+       ``commit_count_o`` restarts at 0 on ``start_i`` and otherwise adds the
+       bank enables
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``FlushEmpties``, ``CommitCountRestarts``, ``CommitCountFollowsBanks``
+   * - atd_xmem_rd_net
+     - An accepted read is answered exactly once, on its own engine, with its
+       tag and the word at its bank and offset, and ``idle_o`` stays low until
+       then
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``TrackedReadQueued``, ``TrackedReadAtHead``, ``TrackedReadAccess``,
+       ``TrackedReadData``, ``TrackedReadReturned``, ``TrackedReadAnswered``
+   * - atd_xmem_rd_net
+     - A response comes only while the engine has a read outstanding, and
+       ``idle_o`` means none is outstanding
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``ResponseHasRequest``, ``IdleMeansNoneOutstanding``,
+       ``ResponseQueueNoOverflow``
+   * - atd_xmem_rd_net
+     - The cycle after ``abort_i`` the network is idle, sends no response and
+       reads no bank
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``FlushEmpties``
+   * - atd_desc_queue
+     - Jobs are taken in push order and only while not aborted, with their
+       tag. An abort of a queued job hits it, and only aborted jobs are retired
+     - Depth 2
+     - unbounded, abc pdr
+     - ``TrackedJobInSlot``, ``AbortFindsTrackedJob``,
+       ``TrackedJobTakenLive``, ``OneAbortMatch``
+   * - atd_desc_queue
+     - With ready consumers and no aborts, a pushed job leaves within 3 cycles
+     - Depth 3
+     - unbounded, abc pdr
+     - none
+
+Every property passes. Each proof was also run against a copy of the RTL with
+one deliberate fault (FIFO count, arbiter pointer, write flush, write entry
+select, read credit, read tag pipeline, aborted head taken), and each fault
+made its proof fail or end undecided.
+
+The SVA twins are concurrent assertions with ``ATD_ASSERT`` in the unit itself
+and run in every Verilator simulation that contains the unit. The twins of the
+FIFO, networks and descriptor queue follow one entry at a time, the first
+accepted while none is followed, with a shadow copy of the count of entries
+ahead of it. The write network twin of the offer bound checks NumEngines
+cycles, which holds at every size, while the proof shows 1 cycle at two
+engines.
+
+Limits
+------
+
+* At four engines, k-induction of the write network does not finish within
+  five minutes and bmc gets no further than 5 cycles in that time, so the
+  network proofs run at two engines only.
+* No bound on the read latency has been proved. A bounded check of 11 cycles
+  held on traces of 16 cycles from reset, but a deeper bmc finds reads waiting
+  12 and 13 cycles on traces of 17 and 18 cycles, so that check is not part of
+  ``make formal``.
+* The order proof of the descriptor queue at Depth 3 passes but takes about
+  4 minutes with ``abc pdr``, so ``make formal`` runs it at Depth 2.
+* The write bound of 9 cycles is proved but not shown to be reached.

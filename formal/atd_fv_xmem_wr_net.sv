@@ -1,0 +1,358 @@
+module atd_fv_xmem_wr_net
+  import atd_pkg::*;
+#(
+    parameter int unsigned NumEngines  = 2,
+    parameter int unsigned BankDepth   = 4,
+    parameter int unsigned ReqDepth    = 4,
+    parameter int unsigned CommitBound = 10,
+    parameter int unsigned AcceptBound = 2
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             start_i,
+    input logic                             abort_i,
+    input logic      [NumEngines-1:0]       req_valid_i,
+    input bank_t     [NumEngines-1:0]       req_bank_i,
+    input offset_t   [NumEngines-1:0]       req_offset_i,
+    input ext_word_t [NumEngines-1:0]       req_data_i
+);
+
+  localparam int unsigned P = NumEngines;
+  localparam int unsigned AddrWidth = $clog2(BankDepth);
+  localparam int unsigned AgeWidth = $clog2(CommitBound + 2);
+  localparam int unsigned WaitWidth = $clog2(AcceptBound + 2);
+  localparam int unsigned FlightWidth = $clog2(P * P * ReqDepth + P + 1) + 1;
+
+  typedef logic [AddrWidth-1:0] bank_addr_t;
+
+  mem_addr_t req_addr[P];
+  ext_word_t req_data[P];
+  logic [P-1:0] req_ready;
+  logic [P-1:0] bank_en;
+  bank_addr_t bank_addr[P];
+  ext_word_t bank_data[P];
+  block_len_t commit_count;
+  logic idle;
+  logic started_q;
+
+  for (genvar e = 0; e < P; e++) begin : gen_req
+    assign req_addr[e].bank = req_bank_i[e];
+    assign req_addr[e].offset = req_offset_i[e];
+    assign req_data[e] = req_data_i[e];
+  end
+
+  atd_xmem_wr_net #(
+      .NumEngines(NumEngines),
+      .BankDepth (BankDepth),
+      .ReqDepth  (ReqDepth)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .abort_i       (abort_i),
+      .req_valid_i   (req_valid_i),
+      .req_ready_o   (req_ready),
+      .req_addr_i    (req_addr),
+      .req_data_i    (req_data),
+      .bank_en_o     (bank_en),
+      .bank_addr_o   (bank_addr),
+      .bank_data_o   (bank_data),
+      .commit_count_o(commit_count),
+      .idle_o        (idle)
+  );
+
+  // reset in the first cycle only
+  initial started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb assume (rst_ni == started_q);
+
+  // engines address their own segment range only
+  for (genvar e = 0; e < P; e++) begin : gen_legal
+    always_comb begin
+      if (req_valid_i[e]) begin
+        assume (32'(req_bank_i[e]) < P);
+        assume (32'(req_offset_i[e]) < BankDepth);
+      end
+    end
+  end
+
+  // tracked write
+  // The network never looks at the data, so the tracked write is the one accepted write with
+  // bit 0 of its word set. No other write sets it while the tracked one is in flight.
+  logic [P-1:0] accept;
+  logic [P-1:0] accept_marked;
+  logic [P-1:0] commit_marked;
+  logic held_q;
+  ext_word_t held_data_q;
+  bank_t held_bank_q;
+  bank_addr_t held_offset_q;
+  logic [AgeWidth-1:0] age_q;
+
+  for (genvar e = 0; e < P; e++) begin : gen_marked
+    assign accept[e] = req_valid_i[e] && req_ready[e];
+    assign accept_marked[e] = accept[e] && req_data_i[e][0];
+    assign commit_marked[e] = bank_en[e] && bank_data[e][0];
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume ((accept_marked & (accept_marked - 1'b1)) == '0);
+      if (held_q) begin
+        assume (accept_marked == '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_data_q <= '0;
+      held_bank_q <= '0;
+      held_offset_q <= '0;
+      age_q <= '0;
+    end else if (abort_i) begin
+      held_q <= 1'b0;
+    end else if (accept_marked != '0) begin
+      held_q <= 1'b1;
+      age_q  <= AgeWidth'(1);
+      for (int unsigned e = 0; e < P; e++) begin
+        if (accept_marked[e]) begin
+          held_bank_q   <= req_bank_i[e];
+          held_offset_q <= req_offset_i[e][AddrWidth-1:0];
+          held_data_q   <= req_data_i[e];
+        end
+      end
+    end else if (commit_marked != '0) begin
+      held_q <= 1'b0;
+    end else if (held_q && 32'(age_q) <= CommitBound) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // writes in flight, dropped together on abort
+  logic [FlightWidth-1:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (abort_i) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + FlightWidth'($countones(accept)) - FlightWidth'($countones(bank_en));
+    end
+  end
+
+  // commit counter follows the bank enables
+  logic start_q;
+  logic [P-1:0] bank_en_q;
+  block_len_t commit_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      bank_en_q <= '0;
+      commit_count_q <= '0;
+    end else begin
+      start_q <= start_i;
+      bank_en_q <= bank_en;
+      commit_count_q <= commit_count;
+    end
+  end
+
+  // offers held on one bank
+  logic [WaitWidth-1:0] wait_q[P];
+  bank_t wait_bank_q[P];
+
+  for (genvar e = 0; e < P; e++) begin : gen_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[e] <= '0;
+        wait_bank_q[e] <= '0;
+      end else begin
+        wait_bank_q[e] <= req_bank_i[e];
+        if (!req_valid_i[e] || req_ready[e]) begin
+          wait_q[e] <= '0;
+        end else if (wait_q[e] == '0 || req_bank_i[e] != wait_bank_q[e]) begin
+          wait_q[e] <= WaitWidth'(1);
+        end else if (32'(wait_q[e]) <= AcceptBound) begin
+          wait_q[e] <= wait_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // abort seen last cycle
+  logic abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort_i;
+    end
+  end
+
+`ifdef FV_INDUCTION
+  // strengthening for k-induction, read from inside the network
+  localparam int unsigned PtrWidth = ReqDepth > 1 ? $clog2(ReqDepth) : 1;
+  localparam int unsigned SlotWidth = $clog2(ReqDepth + 1);
+  localparam int unsigned RankWidth = $clog2(CommitBound + P * ReqDepth + 2) + 1;
+
+  function automatic int unsigned first_one(logic [P-1:0] mask);
+    first_one = 0;
+    for (int i = P - 1; i >= 0; i--) begin
+      if (mask[i]) first_one = i;
+    end
+  endfunction
+
+  logic [P-1:0][P-1:0][ReqDepth-1:0] slot_marked;
+  logic [P-1:0] cmt_marked;
+  int unsigned queued_total;
+
+  for (genvar b = 0; b < P; b++) begin : gen_bank_inv
+    logic [P-1:0] prio;
+    logic [RankWidth-1:0] ptr;
+
+    assign prio = u_dut.gen_bank[b].u_arb.priority_q;
+    assign ptr = RankWidth'(first_one(prio));
+    assign cmt_marked[b] = u_dut.cmt_valid_q[b] && u_dut.cmt_data_q[b][0];
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (P'(prio + (prio & (~prio + 1'b1))) == '0);
+        if (cmt_marked[b]) begin
+          assert (held_q && held_bank_q == bank_t'(b));
+          assert (u_dut.cmt_addr_q[b] == held_offset_q);
+          assert (u_dut.cmt_data_q[b] == held_data_q);
+          assert (32'(age_q) <= CommitBound);
+        end
+      end
+    end
+
+    for (genvar e = 0; e < P; e++) begin : gen_voq_inv
+      logic [PtrWidth-1:0] rd_ptr;
+      logic [PtrWidth-1:0] wr_ptr;
+      logic [SlotWidth-1:0] count;
+      logic [RankWidth-1:0] turns;
+
+      assign rd_ptr = u_dut.gen_engine[e].gen_voq[b].u_voq.rd_ptr_q;
+      assign wr_ptr = u_dut.gen_engine[e].gen_voq[b].u_voq.wr_ptr_q;
+      assign count = u_dut.gen_engine[e].gen_voq[b].u_voq.count_q;
+      assign turns = e >= ptr ? RankWidth'(e - ptr) : RankWidth'(e + P - ptr);
+
+      always_comb begin
+        if (rst_ni) begin
+          if (wait_q[e] != '0 && wait_bank_q[e] == bank_t'(b) && 32'(count) == ReqDepth) begin
+            assert (RankWidth'(wait_q[e]) + turns < RankWidth'(AcceptBound));
+          end
+          assert (32'(count) <= ReqDepth);
+          if (32'(rd_ptr) + 32'(count) < ReqDepth) begin
+            assert (32'(wr_ptr) == 32'(rd_ptr) + 32'(count));
+          end else begin
+            assert (32'(wr_ptr) + ReqDepth == 32'(rd_ptr) + 32'(count));
+          end
+        end
+      end
+
+      for (genvar s = 0; s < ReqDepth; s++) begin : gen_slot
+        logic [AddrWidth+ApriWidth:0] entry;
+        logic [RankWidth-1:0] ahead;
+
+        assign entry = u_dut.gen_engine[e].gen_voq[b].u_voq.data_q[s];
+        assign ahead = s >= rd_ptr ? RankWidth'(s - rd_ptr) : RankWidth'(s + ReqDepth - rd_ptr);
+        assign slot_marked[b][e][s] = ahead < RankWidth'(count) && entry[AddrWidth];
+
+        always_comb begin
+          if (rst_ni && slot_marked[b][e][s]) begin
+            assert (held_q && held_bank_q == bank_t'(b));
+            assert (entry[AddrWidth-1:0] == held_offset_q);
+            assert (entry[AddrWidth+ApriWidth:AddrWidth] == held_data_q);
+            assert (RankWidth'(age_q) + ahead * RankWidth'(P) + turns < RankWidth'(CommitBound));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'($countones(slot_marked)) + 32'($countones(cmt_marked)) == 32'(held_q));
+    end
+  end
+
+  always_comb begin
+    queued_total = 32'($countones(u_dut.cmt_valid_q));
+    for (int unsigned e = 0; e < P; e++) begin
+      for (int unsigned b = 0; b < P; b++) begin
+        queued_total += 32'(u_dut.voq_count[e][b]);
+      end
+    end
+    if (rst_ni) begin
+      assert (queued_total == 32'(flight_q));
+    end
+  end
+`endif
+
+  // marker committed once, to its bank and offset, with its word
+  always_comb begin
+    if (rst_ni) begin
+      assert ((commit_marked & (commit_marked - 1'b1)) == '0);
+      for (int unsigned b = 0; b < P; b++) begin
+        if (commit_marked[b]) begin
+          assert (held_q);
+          assert (held_bank_q == bank_t'(b));
+          assert (bank_addr[b] == held_offset_q);
+          assert (bank_data[b] == held_data_q);
+        end
+      end
+      if (held_q) begin
+        assert (!idle);
+      end
+    end
+  end
+
+  // committed within the bound
+  always_comb begin
+    if (rst_ni) begin
+      if (held_q) begin
+        assert (32'(age_q) <= CommitBound);
+      end
+    end
+  end
+
+  // held offers accepted within the bound
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned e = 0; e < P; e++) begin
+        assert (32'(wait_q[e]) <= AcceptBound);
+      end
+    end
+  end
+
+  // nothing committed that was not accepted, nothing left when idle
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'($countones(bank_en)) <= 32'(flight_q));
+      if (idle) begin
+        assert (flight_q == '0);
+      end
+    end
+  end
+
+  // flush and commit count
+  always_comb begin
+    if (rst_ni) begin
+      if (abort_q) begin
+        assert (idle);
+        assert (bank_en == '0);
+      end
+      if (started_q && !start_q) begin
+        assert (commit_count == commit_count_q + block_len_t'($countones(bank_en_q)));
+      end
+      if (start_q) begin
+        assert (commit_count == '0);
+      end
+    end
+  end
+
+endmodule
