@@ -420,7 +420,9 @@ A write of a tag to ABORT aborts the unfinished job with that tag:
   its packet;
 * a decoding job stops in the half in progress, which is cut, sends no
   packet, and completes with result aborted and the number of halves completed
-  before the abort;
+  before the abort. An abort written in the last three cycles of a half may
+  find that half completed, and if it was a D1 half that stops the job, the job
+  is not affected;
 * a job whose last half has ended is not affected. Its packet and status
   complete normally.
 
