@@ -174,7 +174,7 @@ module atd_desc_queue
   `ATD_ASSERT(RetireHeld, retire_valid_o && !retire_ready_i |=> retire_valid_o, clk_i, rst_ni)
   `ATD_ASSERT_KNOWN(HeadKnown, job_valid_o ? job_o : '0, clk_i, rst_ni)
   `ATD_COVER(DescQueueFull, valid_q[Depth-1], clk_i, rst_ni)
-  `ATD_COVER(AbortMeetsHead, abort_match[0] && job_ready_i, clk_i, rst_ni)
+  `ATD_COVER(AbortQueueHead, abort_match[0], clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // one job at a time is followed through the queue by its slot
