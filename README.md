@@ -54,15 +54,77 @@ the plan in [doc/design_review.rst](doc/design_review.rst). Software uses
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and
-Python 3.11 with the packages in `dv/requirements.txt`. The test command is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
+SymbiYosys and eqy, and Python 3.11 with the packages in `dv/requirements.txt`.
+The test command is
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs the Python packages and runs that command.
+`.ci/run` installs the Python packages, checks that the tools are present and
+runs that command.
+
+| Target | What it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on every shipped parameter set, waivers in `rtl/lint/verilator.vlt` |
+| `elab` | Yosys reads each shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `test` | model, unit, engine, network and top-level tests (pytest and cocotb), fixed seeds, assertions on, random initial state |
+| `coverage` | line and branch coverage of the RTL collected by `test`, and the cover points |
+| `formal` | SymbiYosys proofs at small sizes, see `doc/formal.rst` |
+| `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, see `doc/mutants.rst` |
+| `throughput` | back-to-back 16,384-bit jobs at eight engines (outside CI) |
+| `accuracy` | fixed-point against floating-point decoding in the model (outside CI) |
+| `synth` | ASAP7 synthesis and timing at the slow corner (outside CI) |
+
+The shipped parameter sets are the default (8 engines, W = 32, L = 8, 16,384)
+and (P, W, L, maximum block) = (1, 32, 8, 16,384), (1, 64, 7, 1,024),
+(2, 16, 5, 1,024), (4, 48, 6, 1,024), (8, 64, 5, 1,024) and (4, 32, 8, 2,048).
+
+## Synthesis
+
+`make synth` runs the stock OpenROAD flow for ASAP7 (`FLOW_HOME` must point at
+the flow's `flow` folder) up to its synthesis step and times the netlist with
+OpenSTA at the slow corner. The configuration is `syn/config.mk`, the
+constraints are in `syn/constraint.sdc` (clock 1,875 ps, separate minimum and
+maximum delays on every port). With `ATD_ASAP7_MACROS` defined, the RAM
+wrappers build every array above 4,096 bits from the platform's fakeram7 and
+fakeregfile macros, whose simulation models are in `rtl/wrap/asap7/`.
+`ATD_CONFIG=layout` selects the reduced set (2 engines, 2,048-bit blocks)
+meant for place and route, which has not been run.
 
 ## Measured results
 
+| Figure | Requirement | Measured | Target that measured it |
+|---|---|---|---|
+| Throughput, 16,384-bit blocks, 8 engines, 6 iterations, random permutation | at least 230 Mb/s | 241.8 Mb/s (36,123 cycles a block, counted from the first input beat of the second of six back-to-back jobs to the last output beat); 291.8 Mb/s between consecutive packets | `make throughput` |
+| Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
+| D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
+| Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
+| Clock, slow corner, before placement | 533 MHz (1,875 ps) | full size: worst setup slack -270.5 ps, every failing path in the engines' boundary-metric capture; after the fix, the engine alone: +86.1 ps, ACS loop +570.3 ps | `make synth`, `make synth SYNTH_DESIGN=atd_siso` |
+| Cells at full size, before placement | none stated | 1,282,585 cells (180,828 flops) and 124 macros | `make synth` |
+| RTL coverage over all tests | 90 % of lines and branches | 99.8 % of lines and 99.6 % of branches after exclusions, all 25 cover points hit | `make coverage` |
+| Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+
 ## Known issues
+
+- The full-size design has not been synthesized again since the engines'
+  boundary-metric capture was re-registered. Its last figure, -270.5 ps of
+  setup slack at the slow corner, predates that fix, and the engine alone now
+  meets 533 MHz with +86.1 ps.
+- `make pnr` does not exist yet, so no layout, routed timing, hold check at
+  the fast corner or gate-level simulation from X has been run.
+- The full-size design has 1,282,585 cells before placement, far above the
+  size the plan expected. The output stage keeps 32,768 flops of hard-decision
+  RAM that could share the soft-output macros.
+- The network proofs run at two engines only. At four engines k-induction of
+  the write network did not finish in ten minutes, and no bound on the read
+  latency has been proved (see `doc/formal.rst`).
+- Mutant M08 (an interleaver load flag) is waived as equivalent by reasoning,
+  because eqy could not prove it. Mutant M29 is killed only by a check of an
+  internal port, since the field it corrupts has no effect at the ports.
+- Rescale values of +2 and -2 are not exercised by any test, and the path in
+  which a job's final CRC check turns a capped or aborted job into a converged
+  one is not reached (both are listed as coverage gaps in `make coverage`).
+- The reference model does not limit loaded jobs to the two channel buffers,
+  so abort tests give it a job's beats only once the block has taken them.
