@@ -114,6 +114,38 @@ async def reset_during_decoding(dut):
     await clean_after_reset(tb)
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_and_reset_while_table_loads(dut):
+    tb = await bench(dut, "abort_and_reset_while_table_loads", out_gaps=0.3)
+    pi = tb.rng("reload").permutation(200)
+
+    # jobs decode on table 0 while table 1 reloads, and the decoding job is aborted mid-load
+    victim, follower = tb.job(LENGTH, iter_cap=15), tb.job(LENGTH, stab_en=True, soft_en=True)
+    await tb.submit_job(victim, 0.0)
+    await tb.submit_job(follower, 2.5)
+    await tb.wait_input()
+    await tb.open_table(1, len(pi))
+    await tb.table_data(pi[:60])
+    await tb.abort(victim.tag, decoding=True)
+    await tb.table_data(pi[60:])
+    await tb.wait_table(1)
+    tb.model_table(1, pi)
+    await tb.wait_record(victim.tag)
+    await tb.wait_record(follower.tag)
+    reloaded = await tb.submit_job(tb.job(len(pi), table_sel=1, stab_en=True), 2.5)
+    await tb.wait_record(reloaded.tag)
+
+    # a second reload is cut by reset while another job decodes on table 0
+    await tb.submit_job(tb.job(LENGTH, iter_cap=15), 0.0)
+    await tb.wait_input()
+    await tb.open_table(1, len(pi))
+    await tb.table_data(pi[:40])
+    await tb.reset_now()
+    await ClockCycles(dut.clk_i, 2000)
+    assert not tb.records and not tb.received and not tb.partial
+    await clean_after_reset(tb)
+
+
 @pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
 def test_top_reset(parameters):
     run_periph(__file__, parameters)
