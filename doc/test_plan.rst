@@ -144,7 +144,7 @@ TBL_OPEN refused on locked tables, reload of the idle table      ``errors: table
 Load abandoned by opening the other table, TBL_DATA refused      ``errors: table_load_abandoned``               pass
 with no load open and past the last entry
 Descriptor queue full refuses PUSH, STATUS queued count          ``queues: descriptor_queue_full``              pass
-Completion queue full holds completions back without loss, an    ``cpl_queue: completion_queue_full``           pass 
+Completion queue full holds completions back without loss, an    ``cpl_queue: completion_queue_full``           pass
 aborted queued job keeps its place in STATUS
 IRQ causes against every enable combination, CPL level, STRAY    ``queues: irq_causes``                         pass
 and TBL_DONE sticky W1C
@@ -165,7 +165,7 @@ Reset during a stalled output packet                             ``reset: reset_
 Reset during a table load                                        ``reset: reset_during_table_load``             pass
 Abort and reset under traffic while a table loads                ``reset: abort_and_reset_while_table_loads``   pass
 Reset during decoding, no record or beat of the old jobs         ``reset: reset_during_decoding``               pass
-APB access, input beats and output ready at reset release        ``reset_release: first_cycle_after_reset``     pass 
+APB access, input beats and output ready at reset release        ``reset_release: first_cycle_after_reset``     pass
 ================================================================ ============================================== ===========
 
 The completion queue test found that STATUS stopped counting an aborted queued
