@@ -51,8 +51,6 @@ module atd_bound_store
   localparam int unsigned BoundVecWidth = $bits(bound_vec_t);
 
   // conversion to stored form, sat10 of the metric relative to state 0
-  // The captured vector is kept split as it leaves the ACS and converted in the next cycle,
-  // to keep the ACS step and the relative sum out of one cycle.
   typedef struct packed {
     logic     valid;
     win_num_t win;
@@ -95,6 +93,8 @@ module atd_bound_store
     end
   end
 
+  // the vector is captured split as it leaves the acs and converted a cycle later, so the acs
+  // step and the relative sum never share a cycle
   always_ff @(posedge clk_i) begin
     if (beta_cap_i) begin
       beta_cap_q <= beta_cap_vec_i;
