@@ -315,6 +315,13 @@ happens only after an even half, and a cap of N runs at most 2N+1 halves. The
 status reports the number of halves run, h + 1 for the half after which the job
 ended. The output packet carries the decisions and soft values of that half.
 
+The CRC of a D1 half is computed while the next D2 half decodes, and a job's
+first CRC waits until the final CRC of the job before it has finished. The
+result can therefore arrive after that D2 has ended, in the cycle in which it
+ends, or after the job's last half, when the next job may already be decoding.
+The outcome does not depend on this timing. A passing CRC ends the job at the
+D1 it checked with h + 1 halves, and a D2 that ran after that D1 is discarded.
+
 CRC
 ~~~
 

@@ -608,5 +608,10 @@ module atd_iter_ctrl
   `ATD_COVER(StartWaitsForOutput,
              state_q == StStart && !can_start && !abort_req_q && !crc_converged, clk_i, rst_ni)
   `ATD_COVER(FinalCheckInTail, done_to_tail, clk_i, rst_ni)
+  `ATD_COVER(FinalCheckWhileIdle, done_to_tail && state_q == StIdle, clk_i, rst_ni)
+  `ATD_COVER(FinalCheckUnderNextJob, done_to_tail && state_q != StIdle, clk_i, rst_ni)
+  `ATD_COVER(CrcPassAtStart, state_q == StStart && crc_converged, clk_i, rst_ni)
+  `ATD_COVER(CrcPassAtBarrier, state_q == StRun && crc_converged && armed && barrier_q, clk_i,
+             rst_ni)
 
 endmodule
