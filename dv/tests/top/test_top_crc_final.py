@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from dv.tests.top.tb import Bench, Block, build_id, channel_llrs, describe, random_table, run_top
 from dv.tests.top.tb_multi import fast_table_load, labelled_seed
-from dv.tests.top.tb_periph import crc_appended
+from dv.tests.top.tb_periph import PeriphBench, crc_appended
+from dv.tests.top.test_top_queues import DEPTH
 
 from atd_model.encoder import encode, transmitted_bits  # noqa: E402
 from atd_model.stream import pack_beats  # noqa: E402
@@ -17,6 +18,7 @@ CONVERGED = 0
 ST_IDLE = 0
 ST_START = 1
 ST_RUN = 2
+ST_FINISH = 4
 
 LONG = 16384
 SHORT = 40
@@ -25,18 +27,21 @@ CLEAN_DB = 4.0
 CRC = dict(crc_en=True, crc_degree=24, crc_poly=0x864CFB, crc_init=0x5A5A5A)
 
 
-def crc_block(tb, job, name):
-    # a message with its CRC appended, sent well above the waterfall so the first D1 is clean
+def crc_message(tb, job, name):
     rng = np.random.default_rng(labelled_seed(tb, name))
     message = rng.integers(0, 2, job.block_len - job.crc_degree)
-    u = crc_appended(message, job.crc_degree, job.crc_poly, job.crc_init)
+    return crc_appended(message, job.crc_degree, job.crc_poly, job.crc_init), rng
+
+
+def crc_block(tb, job, name):
+    # a message with its CRC appended, sent well above the waterfall so the first D1 is clean
+    u, rng = crc_message(tb, job, name)
     llrs = channel_llrs(transmitted_bits(encode(u, job, tb.tables[job.table_sel]), job), CLEAN_DB, rng)
     return Block(job, name, CLEAN_DB, u, llrs, pack_beats(llrs, job.tag))
 
 
+# cycles of check starts, check results and barriers in the iteration controller
 class CheckWatch:
-    """Cycles at which the iteration controller starts and finishes CRC checks and ends halves."""
-
     def __init__(self, tb):
         self.tb = tb
         self.ctrl = tb.dut.u_iter_ctrl
@@ -65,8 +70,6 @@ class CheckWatch:
                 self.events.append(("converged", cycle, state, half, barrier))
             if state == ST_RUN and barrier:
                 self.events.append(("barrier", cycle, state, half))
-            if int(ctrl.handover.value):
-                self.events.append(("handover", cycle, state, half))
 
 
 async def bench(dut, name):
@@ -93,7 +96,7 @@ def expect_converged(tb, record, halves):
     )
 
 
-async def long_then_short(tb, watch, lead):
+async def run_long_then_short(tb, watch, lead):
     # the short job's packet follows the long job's final check start by lead cycles, which
     # sets where the short job's decoding stands when its own first check may run
     first = await tb.submit(crc_block(tb, long_job(tb), f"long {lead}"))
@@ -114,7 +117,7 @@ async def long_then_short(tb, watch, lead):
 async def capped_check_after_stop(dut):
     tb, watch = await bench(dut, "capped_check_after_stop")
 
-    # the only check of a cap of 1 starts at the hand-over, and nothing follows the job
+    # the only check of a cap of 1 ends after the hand-over, and no job follows
     record = await tb.submit(crc_block(tb, long_job(tb), "alone"))
     expect_converged(tb, record, 3)
     await tb.finish()
@@ -129,7 +132,7 @@ async def delayed_check_passes_at_start(dut):
     tb, watch = await bench(dut, "delayed_check_passes_at_start")
 
     # the short job's D2 ends long before the long job's final check, so its D1 waits at start
-    await long_then_short(tb, watch, 0)
+    await run_long_then_short(tb, watch, 0)
     await tb.finish()
 
     done = watch.of("tail_done")
@@ -144,19 +147,46 @@ async def delayed_check_passes_at_barrier(dut):
 
     # a reference run gives the gap between the short job's passing check and its D2 barrier,
     # and the packet is then held back by that gap so that both fall in one cycle
-    await long_then_short(tb, watch, 0)
+    await run_long_then_short(tb, watch, 0)
     converged = watch.of("converged")[0][1]
     barrier = [event[1] for event in watch.of("barrier") if event[3] == 3][0]
     lead = converged - barrier
     assert lead > 0, f"the reference check passed {barrier - converged} cycles before the D2 barrier"
 
     watch.clear()
-    await long_then_short(tb, watch, lead)
+    await run_long_then_short(tb, watch, lead)
     await tb.finish()
     converged = watch.of("converged")
     assert [event[2:] for event in converged] == [(ST_RUN, 3, True)], (
         f"passing checks {converged} with the packet {lead} cycles later, expected one at the D2 barrier"
     )
+
+
+@cocotb.test()
+async def check_ends_before_handover(dut):
+    tb = await PeriphBench.create(dut, "check_ends_before_handover", auto_pop=False)
+    watch = CheckWatch(tb)
+    start_soon(watch.run())
+    await tb.load_random(1, SHORT)
+
+    # nothing is popped, so the record after a full completion queue holds the tail and the
+    # next job finishes its check before it can hand over
+    for _ in range(DEPTH + 1):
+        await tb.submit_job(short_job(tb).replace(iter_cap=1, crc_en=False), CLEAN_DB)
+    job = short_job(tb).replace(iter_cap=1)
+    await tb.submit_job(job, CLEAN_DB, u=crc_message(tb, job, "held")[0])
+    for _ in range(200000 // 64):
+        if watch.of("converged"):
+            break
+        await ClockCycles(dut.clk_i, 64)
+    await tb.finish()
+
+    converged = watch.of("converged")
+    assert [event[2:4] for event in converged] == [(ST_FINISH, 2)], (
+        f"passing checks {converged}, expected one before the hand-over"
+    )
+    record = tb.record_of(job.tag)
+    assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
 
 
 # the cases are timed for one engine, so the sweep builds do not run this file
