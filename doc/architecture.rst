@@ -128,3 +128,23 @@ of each state in separate registers. The next step adds metric, correction and
 branch metric through a carry-save stage and computes the candidate difference
 from the same registered operands, so one carry-propagate add closes the loop.
 Metrics are 14 bits with modulo normalization.
+
+Output stage
+------------
+
+Each half of the output buffer has one bank per engine, and a bank word holds
+one ``out_unit_t``, the sixteen decisions and sixteen soft values of a unit.
+The engine writes its word through the bank's write port. The bank's single
+read port serves the hard beats, the soft beats and the CRC reads. A hard beat
+takes eight unit reads and a soft beat one. A read is issued only when the
+output FIFO has an entry reserved for its beat, so the drain never stalls
+between the read and the push.
+
+The CRC unit reads one unit per cycle in natural order and finds the bank by
+comparing the unit index with the bank bases of its half. The iteration
+controller requests a packet only after the final check of its job, and a half
+is not written again until its packet has left, so the CRC and the drain never
+read the same half in one cycle (assertion ``CrcReadsOtherHalf``).
+
+At full size a bank is 128 words of 144 bits, which the RAM wrapper maps onto
+three ``fakeregfile_128x64`` macros.

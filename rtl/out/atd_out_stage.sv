@@ -73,13 +73,10 @@ module atd_out_stage
   } drain_state_e;
 
   // ram ports
-  logic [P-1:0] hard_we[2];
-  logic [P-1:0] hard_re[2];
-  unit_addr_t hard_raddr[2][P];
-  logic [UnitSteps-1:0] hard_rdata[2][P];
-  logic [P-1:0] soft_we[2];
-  logic [P-1:0] soft_re[2];
-  logic [SoftBits-1:0] soft_rdata[2][P];
+  logic [P-1:0] unit_we[2];
+  logic [P-1:0] unit_re[2];
+  unit_addr_t unit_raddr[2][P];
+  out_unit_t unit_rdata[2][P];
 
   // packet slots
   out_req_t slot_q[2];
@@ -139,46 +136,31 @@ module atd_out_stage
   unit_addr_t crc_addr;
 
   // output buffer, two halves of one bank per engine
+  // decisions and soft values share one word, so the hard beats and the crc read the same
+  // macros as the soft beats
   for (genvar h = 0; h < 2; h++) begin : gen_half
     for (genvar p = 0; p < P; p++) begin : gen_bank
       logic drain_hit;
       logic crc_hit;
 
-      assign hard_we[h][p] = wr_valid_i[p] && (wr_buf_i == 1'(h));
-      assign soft_we[h][p] = hard_we[h][p];
+      assign unit_we[h][p] = wr_valid_i[p] && (wr_buf_i == 1'(h));
 
-      assign drain_hit = issue && (drain_state_q == DrainHard) && (pkt_half_q == 1'(h)) &&
-                         (bank_q == bank_idx_t'(p));
+      assign drain_hit = issue && (pkt_half_q == 1'(h)) && (bank_q == bank_idx_t'(p));
       assign crc_hit = crc_re_q && (crc_buf_q == 1'(h)) && (crc_bank_q == bank_idx_t'(p));
-      assign hard_re[h][p] = drain_hit || crc_hit;
-      assign hard_raddr[h][p] = drain_hit ? unit_addr_t'(offset_q) : crc_addr_q;
-      assign soft_re[h][p] = issue && (drain_state_q == DrainSoft) && (pkt_half_q == 1'(h)) &&
-                             (bank_q == bank_idx_t'(p));
+      assign unit_re[h][p] = drain_hit || crc_hit;
+      assign unit_raddr[h][p] = drain_hit ? unit_addr_t'(offset_q) : crc_addr_q;
 
       atd_ram_1r1w #(
           .Depth(RamDepth),
-          .Width(UnitSteps)
-      ) u_hard_ram (
+          .Width($bits(out_unit_t))
+      ) u_unit_ram (
           .clk_i  (clk_i),
-          .we_i   (hard_we[h][p]),
+          .we_i   (unit_we[h][p]),
           .waddr_i(unit_addr_t'(wr_unit_i[p])),
-          .wdata_i(wr_data_i[p].hard),
-          .re_i   (hard_re[h][p]),
-          .raddr_i(hard_raddr[h][p]),
-          .rdata_o(hard_rdata[h][p])
-      );
-
-      atd_ram_1r1w #(
-          .Depth(RamDepth),
-          .Width(SoftBits)
-      ) u_soft_ram (
-          .clk_i  (clk_i),
-          .we_i   (soft_we[h][p]),
-          .waddr_i(unit_addr_t'(wr_unit_i[p])),
-          .wdata_i(wr_data_i[p].soft_llr),
-          .re_i   (soft_re[h][p]),
-          .raddr_i(unit_addr_t'(offset_q)),
-          .rdata_o(soft_rdata[h][p])
+          .wdata_i(wr_data_i[p]),
+          .re_i   (unit_re[h][p]),
+          .raddr_i(unit_raddr[h][p]),
+          .rdata_o(unit_rdata[h][p])
       );
     end
   end
@@ -327,8 +309,8 @@ module atd_out_stage
 
   // steps past K are cleared here as well as by the engines
   always_comb begin
-    s1_hard = hard_rdata[s1_half_q][s1_bank_q] & s1_mask_q;
-    s1_soft = soft_rdata[s1_half_q][s1_bank_q];
+    s1_hard = unit_rdata[s1_half_q][s1_bank_q].hard & s1_mask_q;
+    s1_soft = unit_rdata[s1_half_q][s1_bank_q].soft_llr;
     for (int unsigned lane = 0; lane < UnitSteps; lane++) begin
       if (!s1_mask_q[lane]) begin
         s1_soft[lane*SoftWidth+:SoftWidth] = '0;
@@ -434,7 +416,7 @@ module atd_out_stage
     end
   end
 
-  assign crc_rd_hard_o = hard_rdata[crc_buf2_q][crc_bank2_q];
+  assign crc_rd_hard_o = unit_rdata[crc_buf2_q][crc_bank2_q].hard;
 
   // checks
   `ATD_ASSERT(PushHasRoom, push |-> fifo_in_ready, clk_i, rst_ni)
@@ -442,9 +424,7 @@ module atd_out_stage
   `ATD_ASSERT(OnePendingSlot, pending_q != 2'b11, clk_i, rst_ni)
   `ATD_ASSERT(PendingIsBusy, (pending_q & ~busy_q) == '0, clk_i, rst_ni)
   `ATD_ASSERT(NoWriteWhileDraining, wr_valid_i != '0 |-> !busy_q[wr_buf_i], clk_i, rst_ni)
-  `ATD_ASSERT(CrcReadsOtherHalf,
-              !(issue && drain_state_q == DrainHard && crc_re_q && crc_buf_q == pkt_half_q), clk_i,
-              rst_ni)
+  `ATD_ASSERT(CrcReadsOtherHalf, !(issue && crc_re_q && crc_buf_q == pkt_half_q), clk_i, rst_ni)
   `ATD_ASSERT(ReqSegLen, req_valid_i |-> req_i.seg_len != '0 && req_i.seg_len[$clog2(UnitSteps)
                          -1:0] == '0 && req_i.block_len != '0, clk_i, rst_ni)
   `ATD_ASSERT(ReqHeld, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i), clk_i, rst_ni)
