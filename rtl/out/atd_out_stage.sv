@@ -151,8 +151,9 @@ module atd_out_stage
       assign unit_raddr[h][p] = drain_hit ? unit_addr_t'(offset_q) : crc_addr_q;
 
       atd_ram_1r1w #(
-          .Depth(RamDepth),
-          .Width($bits(out_unit_t))
+          .Depth   (RamDepth),
+          .Width   ($bits(out_unit_t)),
+          .HoldRead(1'b0)
       ) u_unit_ram (
           .clk_i  (clk_i),
           .we_i   (unit_we[h][p]),

@@ -1,6 +1,8 @@
 module atd_ram_1r1w #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32
+    parameter int unsigned Depth    = 256,
+    parameter int unsigned Width    = 32,
+    // clear where every word is taken in the cycle after its read, to leave out the hold flops
+    parameter bit          HoldRead = 1'b1
 ) (
     input  logic                     clk_i,
     input  logic                     we_i,
@@ -88,8 +90,6 @@ module atd_ram_1r1w #(
     logic [RowBits-1:0] macro_wdata;
     logic [RowBits-1:0] row_rdata[Rows];
     logic [Width-1:0] read_data;
-    logic [Width-1:0] hold_q;
-    logic read_q;
 
     assign macro_waddr = MacroAddrWidth'(waddr_i);
     assign macro_raddr = MacroAddrWidth'(raddr_i);
@@ -160,20 +160,31 @@ module atd_ram_1r1w #(
     end
 
     // read data
-    // the macro output is only defined in the cycle after a read, so the last word read is
-    // held in flops to keep rdata_o stable while re_i is low as the array does
     always_ff @(posedge clk_i) begin
-      read_q <= re_i;
       if (re_i) begin
         read_row_q <= read_row;
-      end
-      if (read_q) begin
-        hold_q <= read_data;
       end
     end
 
     assign read_data = row_rdata[read_row_q][Width-1:0];
-    assign rdata_o   = read_q ? read_data : hold_q;
+
+    // the macro output is only defined in the cycle after a read, so the last word read is
+    // held in flops to keep rdata_o stable while re_i is low as the array does
+    if (HoldRead) begin : gen_hold
+      logic [Width-1:0] hold_q;
+      logic read_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= re_i;
+        if (read_q) begin
+          hold_q <= read_data;
+        end
+      end
+
+      assign rdata_o = read_q ? read_data : hold_q;
+    end else begin : gen_no_hold
+      assign rdata_o = read_data;
+    end
 
   end else begin : gen_flops
 

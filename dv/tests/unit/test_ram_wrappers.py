@@ -91,6 +91,8 @@ async def one_read_one_write_random(dut):
     check_branch(dut)
     depth = sim_parameters()["Depth"]
     width = sim_parameters()["Width"]
+    # without HoldRead the word is defined only in the cycle after its read
+    hold = sim_parameters().get("HoldRead", 1) == 1
     await start(dut, ["we_i", "waddr_i", "wdata_i", "re_i", "raddr_i"])
 
     model = {}
@@ -119,15 +121,17 @@ async def one_read_one_write_random(dut):
             expected = model.get(raddr)
             stats["reads"] += 1
             stats["collisions"] += we and waddr == raddr and raddr in model
-        elif expected is not None:
-            stats["held"] += 1
+        elif hold:
+            stats["held"] += expected is not None
+        else:
+            expected = None
         if we:
             model[waddr] = data
 
         await RisingEdge(dut.clk_i)
 
     assert stats["reads"] > RANDOM_CYCLES // 4
-    assert stats["held"] > 0
+    assert stats["held"] > 0 or not hold
     assert stats["collisions"] > 0
     assert stats["checks"] > RANDOM_CYCLES // 2
 
@@ -147,12 +151,21 @@ SIZES = [
     ("atd_ram_1r1w", 100, 50),
     ("atd_ram_1r1w", 32, 11),
 ]
+
+# without the hold flops, the output buffer's bank and a tiling with rows
+UNHELD = [
+    ("atd_ram_1r1w", 128, 144),
+    ("atd_ram_1r1w", 200, 100),
+]
 TESTCASES = {"atd_ram_sp": "single_port_random", "atd_ram_1r1w": "one_read_one_write_random"}
 
 
 @pytest.mark.parametrize("variant", ["flops", "macros"])
-@pytest.mark.parametrize("toplevel, depth, width", SIZES)
-def test_ram_wrappers(toplevel, depth, width, variant):
+@pytest.mark.parametrize(
+    "toplevel, depth, width, hold",
+    [(*size, True) for size in SIZES] + [(*size, False) for size in UNHELD],
+)
+def test_ram_wrappers(toplevel, depth, width, hold, variant):
     sources = [f"rtl/wrap/{toplevel}.sv"]
     build_args = []
     if variant == "macros":
@@ -170,7 +183,7 @@ def test_ram_wrappers(toplevel, depth, width, variant):
         run_cocotb(
             __file__,
             toplevel=toplevel,
-            parameters={"Depth": depth, "Width": width},
+            parameters={"Depth": depth, "Width": width} | ({} if hold else {"HoldRead": 0}),
             sources=sources,
             testcase=TESTCASES[toplevel],
             build_args=build_args,
