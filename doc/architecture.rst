@@ -140,11 +140,14 @@ takes eight unit reads and a soft beat one. A read is issued only when the
 output FIFO has an entry reserved for its beat, so the drain never stalls
 between the read and the push.
 
-The CRC unit reads one unit per cycle in natural order and finds the bank by
-comparing the unit index with the bank bases of its half. The iteration
-controller requests a packet only after the final check of its job, and a half
-is not written again until its packet has left, so the CRC and the drain never
-read the same half in one cycle (assertion ``CrcReadsOtherHalf``).
+The CRC unit reads one unit per cycle in natural order, and the output stage
+finds the bank by comparing the unit index with the bank bases of the half.
+The iteration controller requests a packet only after the final check of its
+job, and a half is not written again until its packet has left, so the CRC and
+the drain never read the same half in one cycle (assertion
+``CrcReadsOtherHalf``).
 
-At full size a bank is 128 words of 144 bits, which the RAM wrapper maps onto
-three ``fakeregfile_128x64`` macros.
+Both readers take their word in the cycle after the bank read, so the banks are
+built without the wrapper's read hold flops (``HoldRead`` clear). At full size a
+bank is 128 words of 144 bits, which the wrapper maps onto three
+``fakeregfile_128x64`` macros.
