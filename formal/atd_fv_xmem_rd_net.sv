@@ -5,7 +5,8 @@ module atd_fv_xmem_rd_net
     parameter int unsigned BankDepth   = 4,
     parameter int unsigned ReqDepth    = 4,
     parameter int unsigned RspDepth    = 2,
-    parameter int unsigned RspDepthOwn = 4
+    parameter int unsigned RspDepthOwn = 4,
+    parameter int unsigned ReadBound   = 21
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -19,7 +20,8 @@ module atd_fv_xmem_rd_net
   localparam int unsigned P = NumEngines;
   localparam int unsigned AddrWidth = $clog2(BankDepth);
   localparam int unsigned EngineSelWidth = P > 1 ? $clog2(P) : 1;
-  localparam int unsigned FlightWidth = $clog2(P * (ReqDepth + RspDepthOwn + 3) + 1) + 1;
+  localparam int unsigned FlightWidth = $clog2(P * (ReqDepth + RspDepthOwn + 4) + 1) + 1;
+  localparam int unsigned AgeWidth = $clog2(ReadBound + 2);
 
   typedef logic [AddrWidth-1:0] bank_addr_t;
 
@@ -110,6 +112,7 @@ module atd_fv_xmem_rd_net
   bank_t held_bank_q;
   bank_addr_t held_offset_q;
   rd_tag_t held_tag_q;
+  logic [AgeWidth-1:0] age_q;
 
   for (genvar e = 0; e < P; e++) begin : gen_marked
     assign accept[e] = req_valid_i[e] && req_ready[e];
@@ -133,10 +136,12 @@ module atd_fv_xmem_rd_net
       held_bank_q <= '0;
       held_offset_q <= '0;
       held_tag_q <= '0;
+      age_q <= '0;
     end else if (abort_i) begin
       held_q <= 1'b0;
     end else if (accept_marked != '0) begin
       held_q <= 1'b1;
+      age_q  <= AgeWidth'(1);
       for (int unsigned e = 0; e < P; e++) begin
         if (accept_marked[e]) begin
           held_engine_q <= EngineSelWidth'(e);
@@ -147,6 +152,8 @@ module atd_fv_xmem_rd_net
       end
     end else if (answer_marked != '0) begin
       held_q <= 1'b0;
+    end else if (held_q && 32'(age_q) <= ReadBound) begin
+      age_q <= age_q + 1'b1;
     end
   end
 
@@ -182,6 +189,7 @@ module atd_fv_xmem_rd_net
   localparam int unsigned ReqCountWidth = $clog2(ReqDepth + 1);
   localparam int unsigned SlotWidth = $clog2(ReqDepth + RspDepthOwn + 1) + 1;
 
+  logic [P-1:0] hold_marked;
   logic [P-1:0][P-1:0][ReqDepth-1:0] voq_marked;
   logic [P-1:0][P-1:0][RspDepthOwn-1:0] rq_marked;
   logic [P-1:0] acc_marked;
@@ -303,10 +311,25 @@ module atd_fv_xmem_rd_net
   for (genvar e = 0; e < P; e++) begin : gen_engine_inv
     int unsigned queued;
 
+    assign hold_marked[e] = u_dut.hold_valid_q[e] && u_dut.hold_entry_q[e].tag[0];
     assign rsp_marked[e] = u_dut.rsp_valid_q[e] && u_dut.rsp_tag_q[e][0];
 
     always_comb begin
-      queued = 32'(u_dut.rsp_valid_q[e]);
+      if (rst_ni) begin
+        if (u_dut.hold_valid_q[e]) begin
+          assert (32'(u_dut.hold_bank_q[e]) < P);
+        end
+        if (hold_marked[e]) begin
+          assert (held_q && held_engine_q == EngineSelWidth'(e));
+          assert (u_dut.hold_bank_q[e] == held_bank_q);
+          assert (u_dut.hold_entry_q[e].offset == held_offset_q);
+          assert (u_dut.hold_entry_q[e].tag == held_tag_q);
+        end
+      end
+    end
+
+    always_comb begin
+      queued = 32'(u_dut.rsp_valid_q[e]) + 32'(u_dut.hold_valid_q[e]);
       for (int unsigned b = 0; b < P; b++) begin
         queued += 32'(u_dut.voq_count[e][b]) + 32'(u_dut.rq_count[b][e]);
         queued += 32'(u_dut.acc_valid_q[b] && u_dut.acc_engine_q[b] == EngineSelWidth'(e));
@@ -326,10 +349,123 @@ module atd_fv_xmem_rd_net
 
   always_comb begin
     if (rst_ni) begin
-      assert (32'($countones(voq_marked)) + 32'($countones(rq_marked)) + 32'($countones(acc_marked))
+      assert (32'($countones(hold_marked)) + 32'($countones(voq_marked)) +
+              32'($countones(rq_marked)) + 32'($countones(acc_marked))
               + 32'($countones(dat_marked)) + 32'($countones(rsp_marked)) == 32'(held_q));
     end
   end
+
+`ifdef FV_BOUND
+  // Cycles until the marked read is answered, by a schedule of its stream (the reads of its
+  // engine to its bank, in order) that the network can only beat. Each queued read takes the
+  // bank within P - 1 cycles of reaching the head with a credit, reaches its response queue
+  // three cycles after the grant and leaves it within P - 1 cycles of reaching the head.
+  localparam int unsigned Places = ReqDepth + RspDepthOwn + 3;
+
+  typedef logic [7:0] tick_t;
+
+  function automatic tick_t pointer_of(logic [P-1:0] mask);
+    pointer_of = 0;
+    for (int i = P - 1; i >= 0; i--) begin
+      if (mask[i]) pointer_of = tick_t'(i);
+    end
+  endfunction
+
+  function automatic tick_t turns_to(tick_t from, tick_t to);
+    turns_to = to >= from ? to - from : to + tick_t'(P) - from;
+  endfunction
+
+  function automatic tick_t later(tick_t x, tick_t y);
+    later = x > y ? x : y;
+  endfunction
+
+  tick_t left;
+  tick_t bank_pointer[P];
+  tick_t rsp_pointer[P];
+  tick_t voq_ahead[P][P][ReqDepth];
+  tick_t rq_ahead[P][P][RspDepthOwn];
+
+  for (genvar x = 0; x < P; x++) begin : gen_pointer
+    assign bank_pointer[x] = pointer_of(u_dut.gen_bank[x].u_arb.priority_q);
+    assign rsp_pointer[x]  = pointer_of(u_dut.gen_rsp_engine[x].u_arb.priority_q);
+
+    for (genvar y = 0; y < P; y++) begin : gen_pair
+      for (genvar z = 0; z < ReqDepth; z++) begin : gen_voq_slot
+        assign voq_ahead[x][y][z] = tick_t'(gen_bank_inv[y].gen_voq_inv[x].gen_voq_slot[z].ahead);
+      end
+
+      for (genvar z = 0; z < RspDepthOwn; z++) begin : gen_rq_slot
+        if (z < (x == y ? RspDepthOwn : RspDepth)) begin : gen_used
+          assign rq_ahead[x][y][z] = tick_t'(gen_bank_inv[x].gen_voq_inv[y].gen_rq_slot[z].gen_used.ahead);
+        end else begin : gen_unused
+          assign rq_ahead[x][y][z] = '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [EngineSelWidth-1:0] bank, engine;
+    tick_t depth, in_rq, in_dat, in_pipe, queued, place;
+    tick_t turns_bank, turns_rsp, grant, credit, arrival;
+    tick_t pop[Places];
+
+    bank = EngineSelWidth'(held_bank_q);
+    engine = held_engine_q;
+    depth = bank == engine ? tick_t'(RspDepthOwn) : tick_t'(RspDepth);
+    in_rq = tick_t'(u_dut.rq_count[bank][engine]);
+    in_dat = tick_t'(u_dut.dat_valid_q[bank] && u_dut.dat_engine_q[bank] == engine);
+    in_pipe = in_rq + in_dat + tick_t'(u_dut.acc_valid_q[bank] && u_dut.acc_engine_q[bank] == engine);
+    queued = tick_t'(u_dut.voq_count[engine][bank]);
+    turns_bank = turns_to(bank_pointer[bank], tick_t'(engine));
+    turns_rsp = turns_to(rsp_pointer[engine], tick_t'(bank));
+
+    // place of the marked read in its stream
+    place = 0;
+    if (hold_marked != '0) place = in_pipe + queued;
+    if (acc_marked != '0) place = in_rq + in_dat;
+    if (dat_marked != '0) place = in_rq;
+    for (int unsigned s = 0; s < ReqDepth; s++) begin
+      if (voq_marked[engine][bank][s]) place = in_pipe + voq_ahead[engine][bank][s];
+    end
+    for (int unsigned s = 0; s < RspDepthOwn; s++) begin
+      if (rq_marked[bank][engine][s]) place = rq_ahead[bank][engine][s];
+    end
+
+    grant = 0;
+    for (int unsigned i = 0; i < Places; i++) begin
+      if (tick_t'(i) < in_rq) begin
+        pop[i] = turns_rsp + tick_t'(i * P);
+      end else begin
+        if (tick_t'(i) < in_rq + in_dat) begin
+          arrival = 1;
+        end else if (tick_t'(i) < in_pipe) begin
+          arrival = 2;
+        end else begin
+          if (tick_t'(i) == in_pipe && queued != 0 && in_pipe < depth) begin
+            grant = turns_bank;
+          end else begin
+            credit = 0;
+            if (depth == tick_t'(RspDepthOwn) && i >= RspDepthOwn) credit = pop[i-RspDepthOwn] + 1;
+            if (depth == tick_t'(RspDepth) && i >= RspDepth) credit = pop[i-RspDepth] + 1;
+            grant = later(tick_t'(i) == in_pipe ? 1 : grant + 1, credit) + tick_t'(P - 1);
+          end
+          arrival = grant + 3;
+        end
+        pop[i] = arrival + tick_t'(P - 1);
+        if (i > 0) pop[i] = later(arrival, pop[i-1] + 1) + tick_t'(P - 1);
+      end
+    end
+
+    left = rsp_marked != '0 ? 0 : pop[place] + 1;
+  end
+
+  always_comb begin
+    if (rst_ni && held_q) begin
+      assert (tick_t'(age_q) + left <= tick_t'(ReadBound));
+    end
+  end
+`endif
 `endif
 
   // checks
@@ -362,6 +498,13 @@ module atd_fv_xmem_rd_net
           assert (flight_q[e] == '0);
         end
       end
+    end
+  end
+`endif
+`ifdef FV_BOUND
+  always_comb begin
+    if (rst_ni && held_q) begin
+      assert (32'(age_q) <= ReadBound);
     end
   end
 `endif

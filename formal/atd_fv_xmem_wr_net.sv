@@ -4,7 +4,7 @@ module atd_fv_xmem_wr_net
     parameter int unsigned NumEngines  = 2,
     parameter int unsigned BankDepth   = 4,
     parameter int unsigned ReqDepth    = 4,
-    parameter int unsigned CommitBound = 10,
+    parameter int unsigned CommitBound = 11,
     parameter int unsigned AcceptBound = 2
 ) (
     input logic                             clk_i,
@@ -21,7 +21,7 @@ module atd_fv_xmem_wr_net
   localparam int unsigned AddrWidth = $clog2(BankDepth);
   localparam int unsigned AgeWidth = $clog2(CommitBound + 2);
   localparam int unsigned WaitWidth = $clog2(AcceptBound + 2);
-  localparam int unsigned FlightWidth = $clog2(P * P * ReqDepth + P + 1) + 1;
+  localparam int unsigned FlightWidth = $clog2(P * P * ReqDepth + 2 * P + 1) + 1;
 
   typedef logic [AddrWidth-1:0] bank_addr_t;
 
@@ -205,6 +205,7 @@ module atd_fv_xmem_wr_net
     end
   endfunction
 
+  logic [P-1:0] hold_marked;
   logic [P-1:0][P-1:0][ReqDepth-1:0] slot_marked;
   logic [P-1:0] cmt_marked;
   int unsigned queued_total;
@@ -242,8 +243,20 @@ module atd_fv_xmem_wr_net
 
       always_comb begin
         if (rst_ni) begin
-          if (wait_q[e] != '0 && wait_bank_q[e] == bank_t'(b) && 32'(count) == ReqDepth) begin
-            assert (RankWidth'(wait_q[e]) + turns < RankWidth'(AcceptBound));
+          if (u_dut.hold_valid_q[e] && u_dut.hold_bank_q[e] == bank_t'(b)) begin
+            if (32'(count) == ReqDepth) begin
+              assert (RankWidth'(wait_q[e]) + turns + 1'b1 < RankWidth'(AcceptBound));
+              if (hold_marked[e]) begin
+                assert (RankWidth'(age_q) + RankWidth'(ReqDepth * P + 1) + turns <
+                        RankWidth'(CommitBound));
+              end
+            end else begin
+              assert (32'(wait_q[e]) < AcceptBound);
+              if (hold_marked[e]) begin
+                assert (RankWidth'(age_q) + RankWidth'(count) * RankWidth'(P) + RankWidth'(P) <
+                        RankWidth'(CommitBound));
+              end
+            end
           end
           assert (32'(count) <= ReqDepth);
           if (32'(rd_ptr) + 32'(count) < ReqDepth) begin
@@ -274,14 +287,32 @@ module atd_fv_xmem_wr_net
     end
   end
 
-  always_comb begin
-    if (rst_ni) begin
-      assert (32'($countones(slot_marked)) + 32'($countones(cmt_marked)) == 32'(held_q));
+  for (genvar e = 0; e < P; e++) begin : gen_hold_inv
+    assign hold_marked[e] = u_dut.hold_valid_q[e] && u_dut.hold_entry_q[e].data[0];
+
+    always_comb begin
+      if (rst_ni) begin
+        if (u_dut.hold_valid_q[e]) begin
+          assert (32'(u_dut.hold_bank_q[e]) < P);
+        end
+        if (hold_marked[e]) begin
+          assert (held_q && u_dut.hold_bank_q[e] == held_bank_q);
+          assert (u_dut.hold_entry_q[e].offset == held_offset_q);
+          assert (u_dut.hold_entry_q[e].data == held_data_q);
+        end
+      end
     end
   end
 
   always_comb begin
-    queued_total = 32'($countones(u_dut.cmt_valid_q));
+    if (rst_ni) begin
+      assert (32'($countones(hold_marked)) + 32'($countones(slot_marked)) +
+              32'($countones(cmt_marked)) == 32'(held_q));
+    end
+  end
+
+  always_comb begin
+    queued_total = 32'($countones(u_dut.cmt_valid_q)) + 32'($countones(u_dut.hold_valid_q));
     for (int unsigned e = 0; e < P; e++) begin
       for (int unsigned b = 0; b < P; b++) begin
         queued_total += 32'(u_dut.voq_count[e][b]);

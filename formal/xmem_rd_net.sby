@@ -1,16 +1,18 @@
-# safety: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
+# safety, bound: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
 [tasks]
 safety
+bound
 
 [options]
-safety: mode prove
-safety: depth 3
+mode prove
+depth 3
 
 [engines]
 smtbmc yices
 
 [script]
 safety: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_COUNT -D FV_FLUSH -G NumEngines=2 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+bound: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_BOUND -G NumEngines=2 -G BankDepth=4 -G ReadBound=21 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 prep -top atd_fv_xmem_rd_net
 
 [files]

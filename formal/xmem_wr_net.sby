@@ -7,7 +7,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FV_INDUCTION -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=9 -G AcceptBound=1 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
+read_slang -D SYNTHESIS -D FV_INDUCTION -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=11 -G AcceptBound=2 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 prep -top atd_fv_xmem_wr_net
 
 [files]

@@ -46,6 +46,14 @@ module atd_xmem_rd_net
     ext_word_t data;
   } rsp_entry_t;
 
+  // hold registers
+  logic [P-1:0] hold_valid_q;
+  bank_t hold_bank_q[P];
+  req_entry_t hold_entry_q[P];
+  logic [P-1:0] in_valid;
+  bank_t in_bank[P];
+  req_entry_t in_entry[P];
+
   // request queues, indexed [engine][bank]
   logic [P-1:0][P-1:0] req_hit;
   logic [P-1:0][P-1:0] voq_push;
@@ -91,13 +99,19 @@ module atd_xmem_rd_net
 
   // request queues
   for (genvar e = 0; e < P; e++) begin : gen_engine
-    for (genvar b = 0; b < P; b++) begin : gen_voq
-      req_entry_t entry;
+    req_entry_t entry;
 
-      assign req_hit[e][b] = req_addr_i[e].bank == bank_t'(b);
-      assign voq_push[e][b] = req_valid_i[e] && req_hit[e][b];
-      assign entry.tag = req_tag_i[e];
-      assign entry.offset = req_addr_i[e].offset[AddrWidth-1:0];
+    // A request that finds its queue full waits in the hold register, so ready comes from a
+    // flop and never from the address. The hold is offered ahead of the engine.
+    assign entry.tag = req_tag_i[e];
+    assign entry.offset = req_addr_i[e].offset[AddrWidth-1:0];
+    assign in_valid[e] = hold_valid_q[e] || req_valid_i[e];
+    assign in_bank[e] = hold_valid_q[e] ? hold_bank_q[e] : req_addr_i[e].bank;
+    assign in_entry[e] = hold_valid_q[e] ? hold_entry_q[e] : entry;
+
+    for (genvar b = 0; b < P; b++) begin : gen_voq
+      assign req_hit[e][b]  = in_bank[e] == bank_t'(b);
+      assign voq_push[e][b] = in_valid[e] && req_hit[e][b] && voq_ready[e][b];
 
       atd_fifo #(
           .Width(ReqEntryWidth),
@@ -108,7 +122,7 @@ module atd_xmem_rd_net
           .clear_i    (abort_i),
           .in_valid_i (voq_push[e][b]),
           .in_ready_o (voq_ready[e][b]),
-          .in_data_i  (entry),
+          .in_data_i  (in_entry[e]),
           .out_valid_o(voq_valid[e][b]),
           .out_ready_i(voq_pop[e][b]),
           .out_data_o (voq_data[e][b]),
@@ -116,7 +130,19 @@ module atd_xmem_rd_net
       );
     end
 
-    assign req_ready_o[e] = |(req_hit[e] & voq_ready[e]);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[e] <= 1'b0;
+        hold_bank_q[e]  <= '0;
+        hold_entry_q[e] <= '0;
+      end else begin
+        hold_valid_q[e] <= in_valid[e] && voq_push[e] == '0 && !abort_i;
+        hold_bank_q[e]  <= in_bank[e];
+        hold_entry_q[e] <= in_entry[e];
+      end
+    end
+
+    assign req_ready_o[e] = !hold_valid_q[e];
   end
 
   // bank arbiters, an engine is eligible while its response queue has room
@@ -254,7 +280,8 @@ module atd_xmem_rd_net
 
   // nothing queued or in flight
   always_comb begin
-    idle_o = (acc_valid_q == '0) && (dat_valid_q == '0) && (rsp_valid_q == '0);
+    idle_o = (hold_valid_q == '0) && (acc_valid_q == '0) && (dat_valid_q == '0) &&
+        (rsp_valid_q == '0);
     for (int unsigned e = 0; e < P; e++) begin
       for (int unsigned b = 0; b < P; b++) begin
         idle_o &= (voq_count[e][b] == '0) && (rq_count[b][e] == '0);
@@ -299,6 +326,7 @@ module atd_xmem_rd_net
   // one accepted read at a time is followed to its response
   typedef enum logic [2:0] {
     TrackIdle,
+    TrackHeld,
     TrackQueued,
     TrackAccess,
     TrackData,
@@ -308,6 +336,8 @@ module atd_xmem_rd_net
 
   localparam int unsigned TrackAheadWidth = ReqCountWidth > RspCountWidth ? ReqCountWidth :
       RspCountWidth;
+  localparam int unsigned ReadBound = P * (ReqDepth + RspDepthOwn + 1) + 3;
+  localparam int unsigned TrackAgeWidth = $clog2(ReadBound + 2);
 
   logic [P-1:0] track_offer;
   logic [P-1:0] track_pick;
@@ -317,6 +347,7 @@ module atd_xmem_rd_net
   req_entry_t track_req_q;
   ext_word_t track_data_q;
   logic [TrackAheadWidth-1:0] track_ahead_q;
+  logic [TrackAgeWidth-1:0] track_age_q;
 
   assign track_offer = req_valid_i & req_ready_o;
   assign track_pick  = track_offer & (~track_offer + 1'b1);
@@ -329,14 +360,19 @@ module atd_xmem_rd_net
       track_req_q <= '0;
       track_data_q <= '0;
       track_ahead_q <= '0;
+      track_age_q <= '0;
     end else if (abort_i) begin
       track_q <= TrackIdle;
     end else begin
+      if (track_q != TrackIdle && 32'(track_age_q) <= ReadBound) begin
+        track_age_q <= track_age_q + 1'b1;
+      end
       unique case (track_q)
         TrackIdle: begin
           for (int unsigned e = 0; e < P; e++) begin
             if (track_pick[e]) begin
-              track_q <= TrackQueued;
+              track_q <= voq_push[e] != '0 ? TrackQueued : TrackHeld;
+              track_age_q <= TrackAgeWidth'(1);
               track_engine_q <= engine_sel_t'(e);
               track_bank_q <= engine_sel_t'(req_addr_i[e].bank);
               track_req_q.tag <= req_tag_i[e];
@@ -344,6 +380,13 @@ module atd_xmem_rd_net
               track_ahead_q <= TrackAheadWidth'(voq_count[e][engine_sel_t'(req_addr_i[e].bank)]) -
                   TrackAheadWidth'(voq_pop[e][engine_sel_t'(req_addr_i[e].bank)]);
             end
+          end
+        end
+        TrackHeld: begin
+          if (voq_push[track_engine_q][track_bank_q]) begin
+            track_q <= TrackQueued;
+            track_ahead_q <= TrackAheadWidth'(voq_count[track_engine_q][track_bank_q]) -
+                TrackAheadWidth'(voq_pop[track_engine_q][track_bank_q]);
           end
         end
         TrackQueued: begin
@@ -371,6 +414,10 @@ module atd_xmem_rd_net
   end
 
   `ATD_ASSERT(
+      TrackedReadHeld,
+      track_q == TrackHeld |-> hold_valid_q[track_engine_q] && hold_bank_q[track_engine_q] == bank_t'(track_bank_q) && hold_entry_q[track_engine_q] == track_req_q,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
       TrackedReadQueued,
       track_q == TrackQueued |-> track_ahead_q < TrackAheadWidth'(voq_count[track_engine_q][track_bank_q]),
       clk_i, rst_ni)
@@ -394,6 +441,8 @@ module atd_xmem_rd_net
       TrackedReadAnswered,
       track_q == TrackOut |-> rsp_valid_q[track_engine_q] && rsp_tag_q[track_engine_q] == track_req_q.tag && rsp_data_q[track_engine_q] == track_data_q,
       clk_i, rst_ni)
+  `ATD_ASSERT(ReadWithinBound, track_q != TrackIdle |-> 32'(track_age_q) <= ReadBound, clk_i,
+              rst_ni)
 `endif
 
 endmodule

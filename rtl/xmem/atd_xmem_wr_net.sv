@@ -35,6 +35,14 @@ module atd_xmem_wr_net
     bank_addr_t offset;
   } wr_entry_t;
 
+  // hold registers
+  logic [P-1:0] hold_valid_q;
+  bank_t hold_bank_q[P];
+  wr_entry_t hold_entry_q[P];
+  logic [P-1:0] in_valid;
+  bank_t in_bank[P];
+  wr_entry_t in_entry[P];
+
   // queues, indexed [engine][bank]
   logic [P-1:0][P-1:0] req_hit;
   logic [P-1:0][P-1:0] voq_push;
@@ -58,13 +66,19 @@ module atd_xmem_wr_net
   block_len_t commit_count_d, commit_count_q;
 
   for (genvar e = 0; e < P; e++) begin : gen_engine
-    for (genvar b = 0; b < P; b++) begin : gen_voq
-      wr_entry_t entry;
+    wr_entry_t entry;
 
-      assign req_hit[e][b] = req_addr_i[e].bank == bank_t'(b);
-      assign voq_push[e][b] = req_valid_i[e] && req_hit[e][b];
-      assign entry.data = req_data_i[e];
-      assign entry.offset = req_addr_i[e].offset[AddrWidth-1:0];
+    // A write that finds its queue full waits in the hold register, so ready comes from a
+    // flop and never from the address. The hold is offered ahead of the engine.
+    assign entry.data = req_data_i[e];
+    assign entry.offset = req_addr_i[e].offset[AddrWidth-1:0];
+    assign in_valid[e] = hold_valid_q[e] || req_valid_i[e];
+    assign in_bank[e] = hold_valid_q[e] ? hold_bank_q[e] : req_addr_i[e].bank;
+    assign in_entry[e] = hold_valid_q[e] ? hold_entry_q[e] : entry;
+
+    for (genvar b = 0; b < P; b++) begin : gen_voq
+      assign req_hit[e][b]  = in_bank[e] == bank_t'(b);
+      assign voq_push[e][b] = in_valid[e] && req_hit[e][b] && voq_ready[e][b];
 
       atd_fifo #(
           .Width(EntryWidth),
@@ -75,7 +89,7 @@ module atd_xmem_wr_net
           .clear_i    (abort_i),
           .in_valid_i (voq_push[e][b]),
           .in_ready_o (voq_ready[e][b]),
-          .in_data_i  (entry),
+          .in_data_i  (in_entry[e]),
           .out_valid_o(voq_valid[e][b]),
           .out_ready_i(voq_pop[e][b]),
           .out_data_o (voq_data[e][b]),
@@ -83,7 +97,19 @@ module atd_xmem_wr_net
       );
     end
 
-    assign req_ready_o[e] = |(req_hit[e] & voq_ready[e]);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[e] <= 1'b0;
+        hold_bank_q[e]  <= '0;
+        hold_entry_q[e] <= '0;
+      end else begin
+        hold_valid_q[e] <= in_valid[e] && voq_push[e] == '0 && !abort_i;
+        hold_bank_q[e]  <= in_bank[e];
+        hold_entry_q[e] <= in_entry[e];
+      end
+    end
+
+    assign req_ready_o[e] = !hold_valid_q[e];
   end
 
   // bank arbiters
@@ -153,7 +179,7 @@ module atd_xmem_wr_net
 
   // nothing queued or in flight
   always_comb begin
-    idle_o = cmt_valid_q == '0;
+    idle_o = (hold_valid_q == '0) && (cmt_valid_q == '0);
     for (int unsigned e = 0; e < P; e++) begin
       for (int unsigned b = 0; b < P; b++) begin
         idle_o &= voq_count[e][b] == '0;
@@ -203,7 +229,7 @@ module atd_xmem_wr_net
               rst_ni)
 
   // one accepted write at a time is followed to its commit
-  localparam int unsigned CommitBound = P * ReqDepth + 1;
+  localparam int unsigned CommitBound = P * (ReqDepth + 1) + 1;
   localparam int unsigned TrackAgeWidth = $clog2(CommitBound + 2);
 
   typedef logic [EngineSelWidth-1:0] engine_sel_t;
@@ -211,6 +237,7 @@ module atd_xmem_wr_net
   logic [P-1:0] track_offer;
   logic [P-1:0] track_pick;
   logic track_q;
+  logic track_held_q;
   logic track_queued_q;
   engine_sel_t track_engine_q;
   engine_sel_t track_bank_q;
@@ -224,6 +251,7 @@ module atd_xmem_wr_net
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_q <= 1'b0;
+      track_held_q <= 1'b0;
       track_queued_q <= 1'b0;
       track_engine_q <= '0;
       track_bank_q <= '0;
@@ -236,6 +264,7 @@ module atd_xmem_wr_net
       for (int unsigned e = 0; e < P; e++) begin
         if (track_pick[e]) begin
           track_q <= 1'b1;
+          track_held_q <= voq_push[e] == '0;
           track_queued_q <= 1'b1;
           track_age_q <= TrackAgeWidth'(1);
           track_engine_q <= engine_sel_t'(e);
@@ -252,6 +281,12 @@ module atd_xmem_wr_net
       end
       if (!track_queued_q) begin
         track_q <= 1'b0;
+      end else if (track_held_q) begin
+        if (voq_push[track_engine_q][track_bank_q]) begin
+          track_held_q <= 1'b0;
+          track_ahead_q <= voq_count[track_engine_q][track_bank_q] -
+              QueueCountWidth'(voq_pop[track_engine_q][track_bank_q]);
+        end
       end else if (voq_pop[track_engine_q][track_bank_q]) begin
         track_queued_q <= track_ahead_q != '0;
         track_ahead_q  <= track_ahead_q - 1'b1;
@@ -259,12 +294,17 @@ module atd_xmem_wr_net
     end
   end
 
-  `ATD_ASSERT(TrackedWriteQueued,
-              track_q && track_queued_q |-> track_ahead_q < voq_count[track_engine_q][track_bank_q],
-              clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedWriteHeld,
+      track_q && track_held_q |-> hold_valid_q[track_engine_q] && hold_bank_q[track_engine_q] == bank_t'(track_bank_q) && hold_entry_q[track_engine_q] == track_entry_q,
+      clk_i, rst_ni)
+  `ATD_ASSERT(
+      TrackedWriteQueued,
+      track_q && track_queued_q && !track_held_q |-> track_ahead_q < voq_count[track_engine_q][track_bank_q],
+      clk_i, rst_ni)
   `ATD_ASSERT(
       TrackedWriteAtHead,
-      track_q && track_queued_q && track_ahead_q == '0 |-> voq_data[track_engine_q][track_bank_q] == track_entry_q,
+      track_q && track_queued_q && !track_held_q && track_ahead_q == '0 |-> voq_data[track_engine_q][track_bank_q] == track_entry_q,
       clk_i, rst_ni)
   `ATD_ASSERT(
       TrackedWriteCommitted,
