@@ -128,3 +128,66 @@ of each state in separate registers. The next step adds metric, correction and
 branch metric through a carry-save stage and computes the candidate difference
 from the same registered operands, so one carry-propagate add closes the loop.
 Metrics are 14 bits with modulo normalization.
+
+Extrinsic memory and conflict network
+-------------------------------------
+
+``atd_xmem`` holds X and Y as P banks each, bank b holding the entries of
+segment b. A bank is one single-port RAM per memory, so in every cycle it can
+serve one read of the memory being read and one write of the other one (D1
+reads Y and writes X, D2 reads X and writes Y). In D1 each engine reads and
+writes its own bank only. In D2 the interleaver sends the requests of every
+engine to any bank, and the read and write networks resolve the conflicts.
+
+Both networks take requests the same way. An accepted request is pushed into
+the queue of its engine and bank, a FIFO of ReqDepth entries. A request that
+finds that queue full is accepted all the same into the engine's hold
+register, which is offered ahead of the engine's next request and drops the
+engine's ready until the queue has room. Ready is the inverted hold flag, so it
+never depends on the address of the request being offered. Every bank has a
+round-robin arbiter over the heads of the P queues that address it.
+
+Write network: the granted write is registered and written to its bank in the
+next cycle. ``commit_count_o`` counts the bank writes since ``half_start``.
+
+Read network: a read is granted only while its engine has a free entry for the
+response. Every bank keeps a response queue per engine, of RspDepthOwn entries
+for the engine that owns the bank and RspDepth entries for the others, and a
+grant takes an entry from the moment it is made. The granted read passes an
+access stage (bank enable and address) and a data stage (bank word) and is
+pushed into its response queue. Every engine has a round-robin arbiter over its
+P response queues, whose grant is registered onto ``rd_rsp_*_o``. The engine
+accepts every response, so no response waits on the engine.
+
+``half_abort`` empties the hold registers, queues and stages in one cycle.
+
+======================= ===== ==========================================
+Parameter               Value Use
+======================= ===== ==========================================
+ReqDepth                4     request queue per engine and bank, both
+                              networks
+RspDepthOwn             4     response queue of a bank for its own
+                              engine, covers the credit loop in D1
+RspDepth                2     response queue of a bank for other engines
+======================= ===== ==========================================
+
+Latency is counted from the cycle in which a request is accepted, t, to the
+cycle in which a read response is on ``rd_rsp_valid_o`` or a write is on the
+bank write enable.
+
+=========================== ============= ================================= ===== =====
+Path                        Unloaded      Bound                             P = 2 P = 8
+=========================== ============= ================================= ===== =====
+read, accepted to response  t + 5         t + P (ReqDepth + RspDepthOwn     21    75
+                                          + 1) + 3
+write, accepted to bank     t + 2         t + P (ReqDepth + 1) + 1          11    41
+offer held while not ready  0 cycles      P cycles                          2     8
+=========================== ============= ================================= ===== =====
+
+The read bound holds for the queue depths above. It follows from the schedule
+of one engine's reads to one bank: each read is granted within P - 1 cycles of
+reaching the head of its queue with a response entry free, reaches its response
+queue three cycles after the grant and leaves it within P - 1 cycles of
+reaching the head. With two entries per response queue the stream to another
+bank is limited by the entries, with four entries the stream to the own bank
+by the response arbiter.

@@ -25,8 +25,8 @@ entries through the unit instead of modelling its whole contents:
 * The networks never look at the data word of a write or the tag of a read, so
   bit 0 marks the tracked request. An arbitrary accepted request sets it and
   every other accepted request clears it. The harness records the engine, bank,
-  offset and word or tag of the marked request and checks whatever leaves the
-  unit with the mark.
+  offset and word or tag of the marked request, counts the cycles since it was
+  accepted and checks whatever leaves the unit with the mark.
 * The FIFO harness picks two pushes with free inputs, records their words and
   counts the entries ahead of each.
 * The descriptor queue harness marks two jobs with bits 0 and 1 of
@@ -41,10 +41,19 @@ The network proofs use k-induction of depth 3. Their harnesses add
 strengthening invariants under ``FV_INDUCTION`` and read the state of the
 network through hierarchical references. The invariants cover the FIFO pointers
 and counts, the form of the arbiter priority masks, where the marked entry can
-be and a rank that bounds its remaining wait. They are proved along with the
-properties, so the results do not depend on them being assumed. The FIFO,
-arbiter and descriptor queue are small enough for ``abc pdr``, which needs no
-invariants.
+be (hold register, queue slot, pipeline stage) and a rank that bounds its
+remaining wait. They are proved along with the properties, so the results do
+not depend on them being assumed. The FIFO, arbiter and descriptor queue are
+small enough for ``abc pdr``, which needs no invariants.
+
+The rank of a marked write is the number of grants its bank can make before
+reaching it. The rank of a marked read is worked out from the stream it belongs
+to, the reads of its engine to its bank in order. The harness gives each read
+of the stream a latest grant cycle and a latest response-queue exit cycle, from
+the arbiter pointers, the response entries held and the exit of the read that
+frees the entry it needs, and checks that the age of the marked read plus its
+latest answer cycle stays within the bound. Without the rank, ``abc pdr`` and
+k-induction of depth 24 were stopped after 10 and 9 minutes without a result.
 
 Environment
 -----------
@@ -70,7 +79,8 @@ the environment.
 Results
 -------
 
-Sizes: the write network runs with NumEngines 2, BankDepth 4 and ReqDepth 4.
+Sizes: the write network runs with NumEngines 2 and 4, BankDepth 4 and
+ReqDepth 4.
 The read network runs with NumEngines 2, BankDepth 4, ReqDepth 4, RspDepth 2
 and RspDepthOwn 4, the depths that ``atd_xmem`` uses. The FIFO holds 4-bit
 words.
@@ -112,18 +122,23 @@ words.
        and offset with its word, and ``idle_o`` stays low until then
      - 2 engines
      - unbounded, k-induction depth 3, yices
-     - ``TrackedWriteQueued``, ``TrackedWriteAtHead``,
+     - ``TrackedWriteHeld``, ``TrackedWriteQueued``, ``TrackedWriteAtHead``,
        ``TrackedWriteCommitted``, ``OneCommitPerBank``
    * - atd_xmem_wr_net
-     - An accepted write is committed within 9 cycles
+     - Same property, on traces of 6 cycles from reset
+     - 4 engines
+     - bounded, bmc depth 6, yices
+     - as above
+   * - atd_xmem_wr_net
+     - An accepted write is committed within 11 cycles
      - 2 engines
      - unbounded, k-induction depth 3, yices
      - ``CommitWithinBound``
    * - atd_xmem_wr_net
-     - An offer held on one bank is refused for at most 1 cycle
+     - An offer held on one bank is refused for at most 2 cycles
      - 2 engines
      - unbounded, k-induction depth 3, yices
-     - ``HeldOfferAccepted`` (checks NumEngines cycles)
+     - ``HeldOfferAccepted``
    * - atd_xmem_wr_net
      - Commits never exceed accepted writes, and ``idle_o`` means every
        accepted write is committed
@@ -143,8 +158,14 @@ words.
        then
      - 2 engines
      - unbounded, k-induction depth 3, yices
-     - ``TrackedReadQueued``, ``TrackedReadAtHead``, ``TrackedReadAccess``,
-       ``TrackedReadData``, ``TrackedReadReturned``, ``TrackedReadAnswered``
+     - ``TrackedReadHeld``, ``TrackedReadQueued``, ``TrackedReadAtHead``,
+       ``TrackedReadAccess``, ``TrackedReadData``, ``TrackedReadReturned``,
+       ``TrackedReadAnswered``
+   * - atd_xmem_rd_net
+     - An accepted read is answered within 21 cycles
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``ReadWithinBound``
    * - atd_xmem_rd_net
      - A response comes only while the engine has a read outstanding, and
        ``idle_o`` means none is outstanding
@@ -180,20 +201,25 @@ The SVA twins are concurrent assertions with ``ATD_ASSERT`` in the unit itself
 and run in every Verilator simulation that contains the unit. The twins of the
 FIFO, networks and descriptor queue follow one entry at a time, the first
 accepted while none is followed, with a shadow copy of the count of entries
-ahead of it. The write network twin of the offer bound checks NumEngines
-cycles, which holds at every size, while the proof shows 1 cycle at two
-engines.
+ahead of it. The latency and offer twins check the formulas of the network
+specification in the architecture document (extrinsic memory and conflict
+network section) at the size being simulated, so at eight engines
+``ReadWithinBound`` checks 75 cycles, ``CommitWithinBound`` 41 cycles and
+``HeldOfferAccepted`` 8 cycles. At two engines the formulas give the bounds
+proved above.
 
 Limits
 ------
 
-* At four engines, k-induction of the write network does not finish within
-  five minutes and bmc gets no further than 5 cycles in that time, so the
-  network proofs run at two engines only.
-* No bound on the read latency has been proved. A bounded check of 11 cycles
-  held on traces of 16 cycles from reset, but a deeper bmc finds reads waiting
-  12 and 13 cycles on traces of 17 and 18 cycles, so that check is not part of
-  ``make formal``.
+* At four engines only the exactly-once property of the write network is
+  checked, and only as a bounded proof of depth 6. k-induction of depth 3 with
+  the strengthening invariants did not finish within ten minutes, neither for
+  all write properties (yices and bitwuzla) nor for exactly-once alone (yices).
+  bmc takes about 40 s to depth 6 and about 4 minutes to depth 7 on a loaded
+  machine, so depth 6 is what ``make formal`` runs. The read network is proved
+  at two engines only.
+* The read bound of 21 cycles and the write bound of 11 cycles are proved but
+  not shown to be reached. The bounds of the network specification at other
+  sizes are checked in simulation only.
 * The order proof of the descriptor queue at Depth 3 passes but takes about
   4 minutes with ``abc pdr``, so ``make formal`` runs it at Depth 2.
-* The write bound of 9 cycles is proved but not shown to be reached.

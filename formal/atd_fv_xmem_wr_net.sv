@@ -225,7 +225,9 @@ module atd_fv_xmem_wr_net
           assert (held_q && held_bank_q == bank_t'(b));
           assert (u_dut.cmt_addr_q[b] == held_offset_q);
           assert (u_dut.cmt_data_q[b] == held_data_q);
+`ifdef FV_BOUND
           assert (32'(age_q) <= CommitBound);
+`endif
         end
       end
     end
@@ -243,6 +245,7 @@ module atd_fv_xmem_wr_net
 
       always_comb begin
         if (rst_ni) begin
+`ifdef FV_BOUND
           if (u_dut.hold_valid_q[e] && u_dut.hold_bank_q[e] == bank_t'(b)) begin
             if (32'(count) == ReqDepth) begin
               assert (RankWidth'(wait_q[e]) + turns + 1'b1 < RankWidth'(AcceptBound));
@@ -258,6 +261,7 @@ module atd_fv_xmem_wr_net
               end
             end
           end
+`endif
           assert (32'(count) <= ReqDepth);
           if (32'(rd_ptr) + 32'(count) < ReqDepth) begin
             assert (32'(wr_ptr) == 32'(rd_ptr) + 32'(count));
@@ -280,7 +284,9 @@ module atd_fv_xmem_wr_net
             assert (held_q && held_bank_q == bank_t'(b));
             assert (entry[AddrWidth-1:0] == held_offset_q);
             assert (entry[AddrWidth+ApriWidth:AddrWidth] == held_data_q);
+`ifdef FV_BOUND
             assert (RankWidth'(age_q) + ahead * RankWidth'(P) + turns < RankWidth'(CommitBound));
+`endif
           end
         end
       end
@@ -324,6 +330,7 @@ module atd_fv_xmem_wr_net
   end
 `endif
 
+`ifdef FV_ONCE
   // marker committed once, to its bank and offset, with its word
   always_comb begin
     if (rst_ni) begin
@@ -341,7 +348,8 @@ module atd_fv_xmem_wr_net
       end
     end
   end
-
+`endif
+`ifdef FV_BOUND
   // committed within the bound
   always_comb begin
     if (rst_ni) begin
@@ -359,7 +367,8 @@ module atd_fv_xmem_wr_net
       end
     end
   end
-
+`endif
+`ifdef FV_COUNT
   // nothing committed that was not accepted, nothing left when idle
   always_comb begin
     if (rst_ni) begin
@@ -385,5 +394,6 @@ module atd_fv_xmem_wr_net
       end
     end
   end
+`endif
 
 endmodule

@@ -1,13 +1,21 @@
-# unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
+# two: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
+# four: bounded, bmc of depth 6 (k-induction at four engines does not finish in ten minutes)
+[tasks]
+two
+four
+
 [options]
-mode prove
-depth 3
+two: mode prove
+two: depth 3
+four: mode bmc
+four: depth 6
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FV_INDUCTION -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=11 -G AcceptBound=2 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
+two: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_BOUND -D FV_COUNT -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=11 -G AcceptBound=2 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
+four: read_slang -D SYNTHESIS -D FV_ONCE -G NumEngines=4 -G BankDepth=4 -G ReqDepth=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 prep -top atd_fv_xmem_wr_net
 
 [files]
