@@ -13,8 +13,8 @@ checks of the RTL are left out of the proofs and run in simulation instead.
 ``make formal`` runs every ``formal/*.sby`` from the repository root, with one
 work folder per task in ``build/formal/``. It fails when a task fails, ends
 undecided or cannot run, or when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run takes about 45 s
-on four cores.
+``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run takes about
+4 minutes on four cores, of which the read latency bound takes about 2 minutes.
 
 Method
 ------
@@ -215,8 +215,8 @@ Limits
   checked, and only as a bounded proof of depth 6. k-induction of depth 3 with
   the strengthening invariants did not finish within ten minutes, neither for
   all write properties (yices and bitwuzla) nor for exactly-once alone (yices).
-  bmc takes about 40 s to depth 6 and about 4 minutes to depth 7 on a loaded
-  machine, so depth 6 is what ``make formal`` runs. The read network is proved
+  bmc takes about 30 s to depth 6 and about 4 minutes to depth 7, so depth 6
+  is what ``make formal`` runs. The read network is proved
   at two engines only.
 * The read bound of 21 cycles and the write bound of 11 cycles are proved but
   not shown to be reached. The bounds of the network specification at other
