@@ -37,7 +37,10 @@ in which it leaves the unit (a bank enable of the write network, a response of
 the read network, a grant of the arbiter). A bound of N cycles means a request
 accepted in cycle t has left by cycle t + N.
 
-The network proofs use k-induction of depth 3. Their harnesses add
+The network harnesses group their checks under defines (``FV_ONCE``,
+``FV_BOUND``, ``FV_COUNT`` and, in the read harness, ``FV_FLUSH``), so a task
+can run a subset of them. The
+two-engine network proofs use k-induction of depth 3. Their harnesses add
 strengthening invariants under ``FV_INDUCTION`` and read the state of the
 network through hierarchical references. The invariants cover the FIFO pointers
 and counts, the form of the arbiter priority masks, where the marked entry can
