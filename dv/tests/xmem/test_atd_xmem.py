@@ -394,6 +394,53 @@ async def abort_flush(dut):
         await h.run_half(D1, nat, h.words(nat), bound=h.ideal(nat, nat) + DRAIN_SLACK)
 
 
+@cocotb.test()
+async def ready_ignores_address(dut):
+    """Ready comes from registered state, so moving every offer to other banks within a cycle leaves it."""
+    h = await setup(dut, 5)
+    s = seg_len(h.max_len, h.engines, h.window)
+    dut.decoder_i.value = D2
+
+    # three offers in four go to bank 0, so its queues fill and ready drops
+    def bank():
+        return 0 if h.rng.random() < 0.75 else h.rng.randrange(h.engines)
+
+    def offer_addresses():
+        for e in range(h.engines):
+            dut.rd_req_addr_i[e].value = (bank() << OFFSET_BITS) | h.rng.randrange(s)
+            dut.wr_req_addr_i[e].value = (bank() << OFFSET_BITS) | h.rng.randrange(s)
+
+    refused = 0
+    everyone = (1 << h.engines) - 1
+    for cycle in range(600):
+        dut.rd_req_valid_i.value = everyone
+        dut.wr_req_valid_i.value = everyone
+        for e in range(h.engines):
+            dut.rd_req_tag_i[e].value = h.rng.randrange(TAGS)
+            dut.wr_req_data_i[e].value = h.rng.randrange(Y_MASK + 1)
+        offer_addresses()
+        await Timer(100, unit="ps")
+        ready = (int(dut.rd_req_ready_o.value), int(dut.wr_req_ready_o.value))
+        offer_addresses()
+        await Timer(100, unit="ps")
+        moved = (int(dut.rd_req_ready_o.value), int(dut.wr_req_ready_o.value))
+        assert moved == ready, f"cycle {cycle}: ready {ready} changed to {moved} with the address"
+        refused += ready != (everyone, everyone)
+        await RisingEdge(dut.clk_i)
+    if h.engines > 1:
+        assert refused > 0, "no request was refused, so ready was never low"
+
+    # flush, then the network must settle idle
+    dut.rd_req_valid_i.value = 0
+    dut.wr_req_valid_i.value = 0
+    dut.half_abort_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.half_abort_i.value = 0
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert int(dut.idle_o.value) == 1, "network not idle after abort"
+
+
 SOURCES = [
     "rtl/pkg/atd_pkg.sv",
     "rtl/wrap/atd_ram_sp.sv",
