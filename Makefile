@@ -85,6 +85,20 @@ mutants:
 throughput:
 	ATD_THROUGHPUT=1 $(PYTEST) dv/tests/top/test_top_throughput.py
 
+# longer mixed random runs at eight engines, one seed after another, logs in build/regress
+SEEDS ?= 1 2 3 4
+EPOCHS ?= 60
+
+.PHONY: regress
+regress:
+	@mkdir -p $(BUILD)/regress
+	@failed=; for seed in $(SEEDS); do \
+	  echo "seed $$seed, $(EPOCHS) epochs"; \
+	  COCOTB_RANDOM_SEED=$$seed ATD_RANDOM_EPOCHS=$(EPOCHS) python3 -m pytest -p no:cacheprovider -ra dv/tests/top/test_top_random.py \
+	    > $(BUILD)/regress/seed$$seed.log 2>&1 || failed="$$failed $$seed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "failed seeds:$$failed, see $(BUILD)/regress"; exit 1; fi
+
 # line, branch and cover point coverage of the last test runs, in build/coverage/report.txt
 .PHONY: coverage
 coverage:

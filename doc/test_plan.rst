@@ -107,8 +107,11 @@ the STRAY cause against the model. Each cocotb test has a watchdog on simulated
 time and ends with clean jobs that must decode bit-exact.
 
 ``tb_periph.py`` holds the beat-level drivers, the scoreboard and a parser of
-``sw/atd_regs.h``. The builds are placed under ``build/top-periph``. With 8
-workers the modules below take about 2.5 minutes, builds included.
+``sw/atd_regs.h``. Its modules and those of ``tb_multi.py`` run on one build of
+``atd_top`` per parameter set, placed under ``build/top-shared``. The first
+pytest worker that needs a build makes it under a file lock, the others wait
+for it, and each module runs in its own folder under ``build/top-periph`` or
+``build/top-multi``.
 
 Where the interface leaves an outcome to timing, only what it fixes is checked.
 Two aborts are aimed at half 4 (D1) and half 7 (D2) of a 31-half job. The test
@@ -176,7 +179,7 @@ Eight engines, sweep and throughput
 -----------------------------------
 
 These tests use the testbench of ``tb.py`` unchanged. ``tb_multi.py`` adds the
-builds under ``build/top-multi``, a table loader that writes TBL_DATA on every
+shared builds, a table loader that writes TBL_DATA on every
 second cycle, and two kinds of interleaver table that aim the engines at one
 extrinsic memory bank. Bank b holds the steps b*S to (b+1)*S - 1, so a table
 aims a window slot at a bank when it maps the interleaved steps of that slot,
@@ -254,6 +257,69 @@ Throughput of at least 230 Mb/s with 16,384-bit jobs at eight    ``throughput: l
 engines
 Completion bound with never-converging jobs at a cap of 15, the  ``bound: completion_within_bound``              pass
 half table, and short jobs behind long soft-output packets
+================================================================ ============================================== ===========
+
+Rescale and mixed random traffic
+--------------------------------
+
+``rescale`` runs every rescale value from -3 to +3 at ``LLR_WIDTH`` = 8
+(``NUM_ENGINES`` = 1) and at ``LLR_WIDTH`` = 5 (the shipped build with two
+engines and ``WINDOW_LEN`` = 16). Its LLRs do not come from a channel. Each
+takes its sign from the transmitted bit, inverted with a probability of 0.15,
+and a magnitude drawn evenly from 0 to 5, 7 to 9, 15 to 17, 31 to 33, 63 to 65,
+100, 127 and 128, which straddle every shift boundary. Every rescale therefore
+meets zeros, inputs that round to zero and, wherever the width allows it,
+inputs that saturate. At L = 8 a negative rescale cannot saturate, because
+-128 / 2 is -64. Each value runs a terminated log-MAP job at rate 1/3 and an
+unterminated max-log job at rate 1/2, K = 64, cap 3, with soft output. Besides
+the scoreboard, the test requires that the saturated and erased counts of
+every record are those of the stimulus.
+
+``random`` runs mixed traffic at eight engines on the beat-level testbench. A
+run is a number of epochs. Each epoch waits for the jobs of one table, reloads
+it with a new length and pushes two to five jobs on either table. K is 40 in
+the first epoch and 16,384 in the third, and otherwise half the lengths are
+below 256 and 5 % are 8,192 or more. Every descriptor field is drawn:
+polynomials (half the time (31, 27)), termination, table, cap (1 to 15, at
+most 3 above K = 4,096), algorithm, extrinsic scale, rescale, soft output, the
+stability stop, the CRC stop with a random degree, polynomial and initial
+value, and a puncturing pattern of period 1 to 16 with junk past the period.
+Most CRC jobs carry a message whose CRC passes. Reserved descriptor bits carry
+junk, and the staging registers are read back at times.
+
+Between the good jobs an epoch places configuration and table errors, aborts,
+sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record
+collector serves (STRAY and TBL_DONE are cleared as they arrive), TAG_RELEASE
+of failed tags and register checks (ID, CONFIG, STRAY_COUNT, IRQ_STATUS,
+STATUS). Both streams pause at random, with occasional long stalls, and some
+packets are sent up to 2,000 cycles after their push. Once per run, in an epoch
+drawn from the later two thirds, reset is asserted with jobs in flight. The
+epochs after it reload both tables and must decode bit-exact.
+
+Only aborts whose record the ports fix are aimed. A job aborted before any of
+its beats is sent gives the same record whether it was queued or awaited its
+packet, and its packet is then sent as strays or its tag is released. A job
+aborted part way through its packet is aborted only while no other job is
+unfinished, so it is sure to hold a channel buffer. A decoding abort is
+written at least 200 cycles after the last beat of a packet of three or more
+beats was taken, so the job has left the input stage. It may find the job
+loaded, decoding or finished, and the model resolves it from the halves in the
+record, as in ``abort``.
+
+``make test`` runs seed 1 with 14 epochs. ``make regress`` runs more epochs
+on more seeds outside CI, one seed after another, for example
+``make regress SEEDS="2 3 4" EPOCHS=60``, with the log of each seed in
+``build/regress``.
+
+================================================================ ============================================== ===========
+Feature or rule                                                  Test                                           Status
+================================================================ ============================================== ===========
+Every rescale from -3 to +3 at ``LLR_WIDTH`` of 8 and 5, inputs  ``rescale: every_rescale``                     pass
+that saturate and that round to zero, saturated and erased
+counts
+Mixed random traffic at eight engines: every descriptor field,   ``random: mixed_traffic``                      pass
+K from 40 to 16,384, errors, aborts, table reloads, IRQ
+handling, stalls and a reset in mid-traffic
 ================================================================ ============================================== ===========
 
 Code coverage

@@ -1,17 +1,75 @@
+import fcntl
+import json
 import math
+import os
+import re
+import shutil
+import sys
 import zlib
-from unittest import mock
+from pathlib import Path
 
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb_tools.runner import get_results, get_runner
 
 from dv.common import runner
 from dv.tests.top.tb import Reg, build_params
 
 
+def run_shared(test_file, parameters, folder):
+    # every module of one parameter set runs on one build of atd_top, which the first
+    # worker makes under a lock. Verilator skips an unchanged build, so the others
+    # only wait for it. Each module still runs in its own folder.
+    test_path = Path(test_file).resolve()
+    parameters = dict(parameters or {})
+    key = "_".join(f"{name}{value}" for name, value in parameters.items())
+    build_dir = runner.BUILD / "top-shared" / (key or "default")
+    name = "-".join(part for part in ("top", test_path.stem.removeprefix("test_"), key) if part)
+    test_dir = runner.BUILD / folder / "top" / re.sub(r"[^\w.=-]", "_", name)
+
+    if str(test_path.parent) not in sys.path:
+        sys.path.insert(0, str(test_path.parent))
+    includes, sources = runner.read_filelist()
+    seed = os.environ.get("COCOTB_RANDOM_SEED", "1")
+    waves = os.environ.get("WAVES", "0") == "1"
+
+    simulator = get_runner("verilator")
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        simulator.build(
+            sources=[runner.WAIVERS, *sources],
+            includes=includes,
+            hdl_toplevel="atd_top",
+            parameters=parameters,
+            build_args=list(runner.BUILD_ARGS),
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            waves=waves,
+        )
+    results = simulator.test(
+        test_module=test_path.stem,
+        hdl_toplevel="atd_top",
+        build_dir=build_dir,
+        test_dir=test_dir,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"ATD_PARAMETERS": json.dumps(parameters)},
+        waves=waves,
+    )
+
+    total, failed = get_results(results)
+    assert total > 0, f"{test_path.name} ran no cocotb test on atd_top"
+    assert failed == 0, f"{failed} of {total} cocotb tests failed on atd_top"
+
+    # coverage.dat is written where the simulation runs, so it is taken from the module's folder
+    runner.COVERAGE.mkdir(parents=True, exist_ok=True)
+    label = os.path.relpath(test_dir, runner.ROOT / "build").replace(os.sep, "--")
+    shutil.copyfile(test_dir / "coverage.dat", runner.COVERAGE / f"{label}.dat")
+
+
 def run_multi(test_file, parameters):
-    with mock.patch.object(runner, "BUILD", runner.BUILD / "top-multi"):
-        runner.run_cocotb(test_file, toplevel="atd_top", parameters=parameters)
+    run_shared(test_file, parameters, "top-multi")
 
 
 def labelled_seed(tb, *labels):

@@ -1,13 +1,11 @@
 import re
 import zlib
 from collections import deque
-from unittest import mock
 
 import numpy as np
 from cocotb import start_soon
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
-from dv.common import runner
 from dv.tests.top.tb import (
     REPO,
     Bench,
@@ -19,8 +17,8 @@ from dv.tests.top.tb import (
     describe_status,
     random_gaps,
     random_table,
-    run_top,
 )
+from dv.tests.top.tb_multi import run_shared
 
 from atd_model.crc import crc_register  # noqa: E402
 from atd_model.encoder import encode, transmitted_bits  # noqa: E402
@@ -28,7 +26,6 @@ from atd_model.job import Status, config_error  # noqa: E402
 from atd_model.stream import llr_count, pack_beats  # noqa: E402
 from atd_model.top import _Table  # noqa: E402
 
-PERIPH_BUILD = runner.BUILD / "top-periph"
 HEADER = REPO / "sw" / "atd_regs.h"
 
 IRQ_CPL = 1 << 0
@@ -46,9 +43,7 @@ NO_EFFECT_HALVES = 31
 
 
 def run_periph(test_file, parameters):
-    # run_top keeps its builds under BUILD/top, so the root is moved to keep these apart
-    with mock.patch.object(runner, "BUILD", PERIPH_BUILD):
-        run_top(test_file, parameters)
+    run_shared(test_file, parameters, "top-periph")
 
 
 def read_header(path=HEADER):
@@ -80,7 +75,7 @@ def crc_appended(message, degree, poly, init):
 
 
 class PeriphBench(Bench):
-    def __init__(self, dut, name, in_gaps=0.0, out_gaps=0.0, out_stalls=0.0):
+    def __init__(self, dut, name, in_gaps=0.0, out_gaps=0.0, out_stalls=0.0, in_stalls=0.0):
         super().__init__(dut, name)
 
         # the frame drivers always close a frame with TLAST, so they are parked in reset and
@@ -88,11 +83,16 @@ class PeriphBench(Bench):
         self.source.assert_reset(True)
         self.sink.assert_reset(True)
         self.in_gap_rate = in_gaps
+        self.in_stall_rate = in_stalls
         self.out_gap_rate = out_gaps
         self.out_stall_rate = out_stalls
         self.sink_stalled = False
         self.auto_pop = True
         self.collector = None
+
+        # causes the collector enables besides CPL, each cleared as it is seen
+        self.irq_causes = 0
+        self.irq_seen = {IRQ_STRAY: 0, IRQ_TBL_DONE: 0}
         self.clear_books()
 
     def clear_books(self):
@@ -142,7 +142,7 @@ class PeriphBench(Bench):
 
     async def _drive_input(self):
         dut = self.dut
-        gaps = random_gaps(self.in_gap_rate, self.seed("input gaps"))
+        gaps = random_gaps(self.in_gap_rate, self.seed("input gaps"), self.in_stall_rate)
         while True:
             await RisingEdge(dut.clk_i)
             if self.presented is not None and int(dut.s_axis_tvalid_i.value) and int(dut.s_axis_tready_o.value):
@@ -312,16 +312,33 @@ class PeriphBench(Bench):
         return [await self.pop_record() for _ in range(count)]
 
     async def _collect_records(self):
-        await self.write(Reg.IRQ_ENABLE, IRQ_CPL)
+        await self.write(Reg.IRQ_ENABLE, IRQ_CPL | self.irq_causes)
         while True:
             if not int(self.dut.irq_o.value):
                 await RisingEdge(self.dut.irq_o)
+            if self.irq_causes:
+                await self._clear_causes()
             count = (await self.read(Reg.STATUS) >> 5) & 0x1F
             if count == 0:
                 await ClockCycles(self.dut.clk_i, 8)
                 continue
             for _ in range(count):
                 await self.pop_record()
+
+    async def _clear_causes(self):
+        # STRAY_COUNT is read but left alone, so it can still be compared with the model
+        raised = await self.read(Reg.IRQ_STATUS) & self.irq_causes
+        if raised & IRQ_STRAY:
+            await self.read(Reg.STRAY_COUNT)
+        for cause in (IRQ_STRAY, IRQ_TBL_DONE):
+            if raised & cause:
+                self.irq_seen[cause] += 1
+        if raised:
+            await self.write(Reg.IRQ_STATUS, raised)
+
+    async def set_irq_causes(self, causes):
+        self.irq_causes = causes & (IRQ_STRAY | IRQ_TBL_DONE)
+        await self.write(Reg.IRQ_ENABLE, IRQ_CPL | self.irq_causes)
 
     def record_of(self, tag):
         return next((record for record in reversed(self.records) if record.tag == tag), None)
@@ -368,10 +385,11 @@ class PeriphBench(Bench):
 
     async def abort(self, tag, decoding=False):
         await self.write(Reg.ABORT, tag)
-        if decoding:
-            self.decode_aborts.add(tag)
-        else:
+        if not decoding:
             self.model.abort(tag)
+        elif any(entry.job.tag == tag for entry in self.model.pending) or self.model.unclaimed.get(tag):
+            # a record taken before the write completed leaves nothing to resolve
+            self.decode_aborts.add(tag)
 
     async def release(self, tag):
         await self.write(Reg.TAG_RELEASE, tag)
@@ -396,10 +414,38 @@ class PeriphBench(Bench):
         await self.write(Reg.TBL_OPEN, sel | length << 16)
         self.model_table_open(sel)
 
-    async def table_data(self, entries, junk=0xBEEF):
+    async def table_data(self, entries, junk=0xBEEF, fast=False):
         entries = [int(value) for value in entries]
         padded = entries + [junk] * (len(entries) % 2)
-        await self.write_burst(Reg.TBL_DATA, [padded[i] | padded[i + 1] << 16 for i in range(0, len(entries), 2)])
+        words = [padded[i] | padded[i + 1] << 16 for i in range(0, len(entries), 2)]
+        if fast:
+            await self.write_fast(Reg.TBL_DATA, words)
+        else:
+            await self.write_burst(Reg.TBL_DATA, words)
+
+    async def write_fast(self, address, words):
+        # back-to-back transfers of two cycles each, for long tables
+        dut = self.dut
+        async with self.apb_lock:
+            await RisingEdge(dut.clk_i)
+            for word in words:
+                dut.psel_i.value = 1
+                dut.penable_i.value = 0
+                dut.pwrite_i.value = 1
+                dut.paddr_i.value = int(address)
+                dut.pwdata_i.value = int(word)
+                await RisingEdge(dut.clk_i)
+                dut.penable_i.value = 1
+                await FallingEdge(dut.clk_i)
+                while not int(dut.pready_o.value):
+                    await FallingEdge(dut.clk_i)
+                assert not int(dut.pslverr_o.value), f"write of {int(word):#010x} to {int(address):#05x} refused"
+                await RisingEdge(dut.clk_i)
+            dut.psel_i.value = 0
+            dut.penable_i.value = 0
+            dut.pwrite_i.value = 0
+            dut.paddr_i.value = 0
+            dut.pwdata_i.value = 0
 
     async def wait_table(self, sel):
         loading = 1 << (2 + sel)
@@ -409,19 +455,19 @@ class PeriphBench(Bench):
                 return status
         raise AssertionError(f"table {sel} still loading 1000 reads after its last entry")
 
-    async def load(self, sel, pi):
+    async def load(self, sel, pi, fast=False):
         await self.open_table(sel, len(pi))
-        await self.table_data(pi)
+        await self.table_data(pi, fast=fast)
         status = await self.wait_table(sel)
         self.model_table(sel, pi)
         expected = self.model.tbl_status()
         assert status == expected, f"TBL_STATUS {status:#x} after loading table {sel}, expected {expected:#x}"
         return status
 
-    async def load_random(self, sel, length):
+    async def load_random(self, sel, length, fast=False):
         pi = random_table(length, self.seed(0x7AB0000 + 2 * self.blocks_made + sel))
         self.blocks_made += 1
-        await self.load(sel, pi)
+        await self.load(sel, pi, fast=fast)
         return pi
 
     # register checks against the model
