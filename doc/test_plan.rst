@@ -301,8 +301,9 @@ its beats is sent gives the same record whether it was queued or awaited its
 packet, and its packet is then sent as strays or its tag is released. A job
 aborted part way through its packet is aborted only while no other job is
 unfinished, so it is sure to hold a channel buffer. A decoding abort is
-written at least 200 cycles after the last beat of a packet of three or more
-beats was taken, so the job has left the input stage. It may find the job
+written at least 4 * ceil(K / 16) + 64 cycles (the channel buffer load of the
+completion bound) after the last beat of a packet of three or more beats was
+taken, so the job has left the input stage. It may find the job
 loaded, decoding or finished, and the model resolves it from the halves in the
 record, as in ``abort``.
 

@@ -93,6 +93,9 @@ class PeriphBench(Bench):
         # causes the collector enables besides CPL, each cleared as it is seen
         self.irq_causes = 0
         self.irq_seen = {IRQ_STRAY: 0, IRQ_TBL_DONE: 0}
+
+        # the input driver sleeps on this while it has nothing to send
+        self.input_wake = Event()
         self.clear_books()
 
     def clear_books(self):
@@ -156,6 +159,8 @@ class PeriphBench(Bench):
                 dut.s_axis_tlast_i.value = 0
                 if not self.input_queue:
                     self.input_idle.set()
+                    self.input_wake.clear()
+                    await self.input_wake.wait()
                 continue
             dut.s_axis_tdata_i.value = int(beat.tdata)
             dut.s_axis_tid_i.value = int(beat.tid)
@@ -170,6 +175,7 @@ class PeriphBench(Bench):
         if beats:
             self.input_idle.clear()
             self.input_queue.extend(beats)
+            self.input_wake.set()
 
     def send_idle_strays(self, beats):
         # with no job awaiting a packet the block drops a beat with TUSER low, while the model
@@ -191,10 +197,11 @@ class PeriphBench(Bench):
         )
 
     async def input_held(self, cycles=200):
-        # true when the presented beat stays refused for the given cycles
+        # true when the presented beat stays refused for the given cycles. A driver woken by
+        # send() may not have presented its first beat yet at the first edge.
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
-            if self.presented is None:
+            if self.presented is None and not self.input_queue:
                 return False
         return True
 
@@ -226,6 +233,8 @@ class PeriphBench(Bench):
         fields = (dut.m_axis_tdata_o, dut.m_axis_tid_o, dut.m_axis_tuser_o, dut.m_axis_tlast_o)
         held = None
         while True:
+            if held is None and not int(dut.m_axis_tvalid_o.value):
+                await RisingEdge(dut.m_axis_tvalid_o)
             await RisingEdge(dut.clk_i)
             if not int(dut.rst_ni.value):
                 held = None

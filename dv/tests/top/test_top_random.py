@@ -50,6 +50,7 @@ class Traffic:
         self.jobs_after_reset = 0
         self.kinds = Counter()
         self.results = Counter()
+        self.records_checked = 0
         self.lengths_run = []
 
     # tags
@@ -363,6 +364,7 @@ class Traffic:
         if self.stall_task is not None:
             self.stall_task.cancel()
             tb.sink_stalled = False
+        self.count_results()
         await tb.reset_now(cycles=int(self.rng.integers(1, 6)))
         self.users = {0: [], 1: []}
         self.lengths = {}
@@ -370,6 +372,12 @@ class Traffic:
         self.unsure_tags.clear()
         self.resets += 1
         await tb.check_after_reset()
+
+    def count_results(self):
+        # reset clears the bench's records, so they are counted first
+        for record in self.tb.records:
+            self.results[record.result] += 1
+        self.records_checked += len(self.tb.records)
 
     # one table load and the jobs that follow it
 
@@ -426,11 +434,10 @@ async def mixed_traffic(dut):
         await traffic.wait_users(sel)
     await tb.finish()
 
-    for record in tb.records:
-        traffic.results[record.result] += 1
+    traffic.count_results()
     tb.log.info(
         "%d records, results %s, kinds %s, %d resets, %d jobs after a reset, lengths %s",
-        len(tb.records),
+        traffic.records_checked,
         dict(traffic.results),
         dict(traffic.kinds),
         traffic.resets,
