@@ -292,9 +292,10 @@ sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record
 collector serves (STRAY and TBL_DONE are cleared as they arrive), TAG_RELEASE
 of failed tags and register checks (ID, CONFIG, STRAY_COUNT, IRQ_STATUS,
 STATUS). Both streams pause at random, with occasional long stalls, and some
-packets are sent up to 2,000 cycles after their push. Once per run, in an epoch
-drawn from the later two thirds, reset is asserted with jobs in flight. The
-epochs after it reload both tables and must decode bit-exact.
+packets are sent up to 2,000 cycles after their push. Reset is asserted with
+jobs in flight in an epoch drawn from the later two thirds of the run, and
+with a probability of 0.05 in each epoch after it. The epochs that follow a
+reset reload both tables and must decode bit-exact.
 
 Only aborts whose record the ports fix are aimed. A job aborted before any of
 its beats is sent gives the same record whether it was queued or awaited its

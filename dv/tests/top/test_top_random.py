@@ -144,7 +144,7 @@ class Traffic:
     def snr(self, job):
         kept = bin(job.punct_mask & ((1 << 3 * job.punct_period) - 1)).count("1")
         rate_penalty = 3.0 * (1.0 - kept / (3.0 * job.punct_period))
-        return float(self.rng.uniform(-0.5, 3.0)) + rate_penalty
+        return float(self.rng.uniform(0.3, 3.5)) + rate_penalty
 
     async def push(self, job):
         tb = self.tb
