@@ -238,10 +238,12 @@ class Traffic:
         assert record.result == ABORTED and record.halves == 0
         self.kinds["queued abort"] += 1
 
-        # the late packet is discarded and ends the reservation, or the host releases it
+        # the late packet is discarded and ends the reservation, or the host releases it.
+        # Its first beat is held while no job awaits a packet, so a good job follows it.
         if self.rng.random() < 0.5:
             tb.send(tb.block_of(job, 2.0))
             self.unsure_tags.add(job.tag)
+            await self.good_job(sel)
         else:
             await tb.release(job.tag)
 
