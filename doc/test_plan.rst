@@ -291,20 +291,24 @@ Between the good jobs an epoch places configuration and table errors, aborts,
 sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record
 collector serves (STRAY and TBL_DONE are cleared as they arrive), TAG_RELEASE
 of failed tags and register checks (ID, CONFIG, STRAY_COUNT, IRQ_STATUS,
-STATUS). Both streams pause at random, with occasional long stalls, and some
-packets are sent up to 2,000 cycles after their push. Reset is asserted with
-jobs in flight in an epoch drawn from the later two thirds of the run, and
-with a probability of 0.05 in each epoch after it. The epochs that follow a
-reset reload both tables and must decode bit-exact.
+STATUS). The first job of epochs 1, 3, 4, 5 and 6 is a configuration error, a
+table error and aborts of a queued, a decoding and a loading job, so every run
+of seven epochs or more has each kind. Both streams pause at random, with
+occasional long stalls, and some packets are sent up to 2,000 cycles after
+their push. Reset is asserted with jobs in flight in an epoch drawn from the
+later two thirds of the run, and with a probability of 0.05 in each epoch
+after it. The epochs that follow a reset reload both tables and must decode
+bit-exact.
 
 Only aborts whose record the ports fix are aimed. A job aborted before any of
 its beats is sent gives the same record whether it was queued or awaited its
-packet, and its packet is then sent as strays or its tag is released. A job
-aborted part way through its packet is aborted only while no other job is
-unfinished, so it is sure to hold a channel buffer. A decoding abort is
-written at least 4 * ceil(K / 16) + 64 cycles (the channel buffer load of the
-completion bound) after the last beat of a packet of three or more beats was
-taken, so the job has left the input stage. It may find the job
+packet. Its packet is then sent as strays, followed by a good job because the
+block holds its first beat while no job awaits a packet, or its tag is
+released. A job aborted part way through its packet is aborted only while no
+other job is unfinished, so it is sure to hold a channel buffer. A decoding
+abort is written at least 4 * ceil(K / 16) + 64 cycles (the channel buffer
+load of the completion bound) after the last beat of a packet of three or more
+beats was taken, so the job has left the input stage. It may find the job
 loaded, decoding or finished, and the model resolves it from the halves in the
 record, as in ``abort``.
 

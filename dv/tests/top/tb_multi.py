@@ -16,15 +16,16 @@ from dv.common import runner
 from dv.tests.top.tb import Reg, build_params
 
 
-def run_shared(test_file, parameters, folder):
+def run_shared(test_file, parameters, folder, testcase=None):
     # every module of one parameter set runs on one build of atd_top, which the first
     # worker makes under a lock. Verilator skips an unchanged build, so the others
-    # only wait for it. Each module still runs in its own folder.
+    # only wait for it. Each module, or each cocotb test named, runs in its own folder.
     test_path = Path(test_file).resolve()
     parameters = dict(parameters or {})
     key = "_".join(f"{name}{value}" for name, value in parameters.items())
     build_dir = runner.BUILD / "top-shared" / (key or "default")
-    name = "-".join(part for part in ("top", test_path.stem.removeprefix("test_"), key) if part)
+    parts = ("top", test_path.stem.removeprefix("test_"), testcase, key)
+    name = "-".join(part for part in parts if part)
     test_dir = runner.BUILD / folder / "top" / re.sub(r"[^\w.=-]", "_", name)
 
     if str(test_path.parent) not in sys.path:
@@ -52,6 +53,7 @@ def run_shared(test_file, parameters, folder):
         hdl_toplevel="atd_top",
         build_dir=build_dir,
         test_dir=test_dir,
+        testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={"ATD_PARAMETERS": json.dumps(parameters)},
@@ -68,8 +70,8 @@ def run_shared(test_file, parameters, folder):
     shutil.copyfile(test_dir / "coverage.dat", runner.COVERAGE / f"{label}.dat")
 
 
-def run_multi(test_file, parameters):
-    run_shared(test_file, parameters, "top-multi")
+def run_multi(test_file, parameters, testcase=None):
+    run_shared(test_file, parameters, "top-multi", testcase)
 
 
 def labelled_seed(tb, *labels):

@@ -36,6 +36,9 @@ SETTLE_CYCLES = 64
 
 BUILDS = [{"NUM_ENGINES": 8}]
 
+# the first job of these epochs is of a fixed kind, so every run has each kind
+FIRST_KIND = {1: "configuration error", 3: "table error", 4: "queued abort", 5: "decoding abort", 6: "loading abort"}
+
 
 class Traffic:
     def __init__(self, tb):
@@ -192,16 +195,17 @@ class Traffic:
             self.jobs_after_reset += 1
         return job, beats, last
 
-    async def failed_job(self, sel):
+    async def failed_job(self, sel, kind=None):
         tb = self.tb
         length = self.lengths[sel]
         tb.next_tag = self.fresh_tag()
         fields = self.fields(length, sel)
-        if self.rng.random() < 0.5:
+        if kind is None:
+            kind = "table error" if self.rng.random() < 0.5 else "configuration error"
+        if kind == "table error":
             # a table error: the other table's length, or no table of that length
             other = self.lengths.get(1 - sel, length)
             length = other if other != length else length + 1 if length < MAX_LENGTH else length - 1
-            kind = "table error"
         else:
             bad = self.rng.choice(["block_len", "g0", "mask", "scale", "cap", "rescale", "degree"])
             if bad == "block_len":
@@ -218,7 +222,6 @@ class Traffic:
                 fields["rescale"] = -4
             else:
                 fields.update(crc_en=True, crc_degree=int(self.rng.choice([0, 7, 33, 63])))
-            kind = "configuration error"
         job = tb.job(length, **fields)
         assert (kind == "configuration error") == config_error(job, tb.params), f"{kind} job {job} is not one"
         await self.push(job)
@@ -397,12 +400,21 @@ class Traffic:
             self.start_stall()
 
         # long blocks take most of a run's time, so they get fewer jobs
-        for _ in range(int(rng.integers(2, 6))):
+        for slot in range(int(rng.integers(2, 6))):
             table = sel if rng.random() < 0.7 else 1 - sel
             if self.lengths[table] > 4096 and rng.random() < 0.6:
                 table = 1 - table
             draw = rng.random()
-            if draw < 0.07:
+            kind = FIRST_KIND.get(index) if slot == 0 else None
+            if kind in ("configuration error", "table error"):
+                await self.failed_job(table, kind)
+            elif kind == "queued abort":
+                await self.queued_abort(table)
+            elif kind == "decoding abort":
+                await self.decoding_abort(table)
+            elif kind == "loading abort":
+                await self.loading_abort(table)
+            elif draw < 0.07:
                 await self.failed_job(table)
             elif draw < 0.13:
                 await self.queued_abort(table)
@@ -448,7 +460,7 @@ async def mixed_traffic(dut):
     )
     assert traffic.resets and traffic.jobs_after_reset, "no job decoded after a reset"
     for result in (CONVERGED, CAP, ABORTED, CONFIG_ERROR, TABLE_ERROR):
-        if EPOCHS >= 10:
+        if EPOCHS > max(FIRST_KIND):
             assert traffic.results[result], f"no record with result {result} in {dict(traffic.results)}"
 
 
