@@ -312,7 +312,7 @@ beats was taken, so the job has left the input stage. It may find the job
 loaded, decoding or finished, and the model resolves it from the halves in the
 record, as in ``abort``.
 
-``make test`` runs seed 1 with 14 epochs. ``make regress`` runs more epochs
+``make test`` runs seed 1 with 10 epochs. ``make regress`` runs more epochs
 on more seeds outside CI, one seed after another, for example
 ``make regress SEEDS="2 3 4" EPOCHS=60``, with the log of each seed in
 ``build/regress``.

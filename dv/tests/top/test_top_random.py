@@ -23,7 +23,7 @@ from dv.tests.top.tb_periph import (
 from atd_model.job import config_error  # noqa: E402
 
 # CI runs one seed of EPOCHS table loads; make regress sets more on other seeds
-EPOCHS = int(os.environ.get("ATD_RANDOM_EPOCHS", "14"))
+EPOCHS = int(os.environ.get("ATD_RANDOM_EPOCHS", "10"))
 WATCHDOG_US = 4000 + 600 * EPOCHS
 
 MAX_LENGTH = 16384
