@@ -69,6 +69,10 @@ module atd_ilv_load
   // issue stage
   logic accept;
   logic open;
+  // the length of an open comes from its own field, so only the table select is read here
+  // verilator lint_off UNUSEDSIGNAL
+  tbl_open_word_t open_word;
+  // verilator lint_on UNUSEDSIGNAL
   logic data;
   logic hold_valid_d, hold_valid_q;
   value_t hold_value_d, hold_value_q;
@@ -117,6 +121,7 @@ module atd_ilv_load
   assign accept = req_valid_i && req_ready_o;
   assign open = accept && (req_i.op == TblOpOpen);
   assign data = accept && (req_i.op == TblOpData) && (state_q == StLoad);
+  assign open_word = tbl_open_word_t'(req_i.data);
 
   // segment length of the table
   assign seg_start = open;
@@ -286,18 +291,18 @@ module atd_ilv_load
 
     // open, abandoning a load of the other table
     if (open) begin
-      if ((state_q != StIdle) && (sel_q != req_i.table_sel)) begin
+      if ((state_q != StIdle) && (sel_q != open_word.table_sel)) begin
         status_d.valid[sel_q] = 1'b0;
         status_d.error[sel_q] = 1'b1;
         status_d.loading[sel_q] = 1'b0;
         done_d = 1'b1;
       end
-      status_d.valid[req_i.table_sel] = 1'b0;
-      status_d.error[req_i.table_sel] = 1'b0;
-      status_d.loading[req_i.table_sel] = 1'b1;
-      table_len_d[req_i.table_sel] = req_i.length;
+      status_d.valid[open_word.table_sel] = 1'b0;
+      status_d.error[open_word.table_sel] = 1'b0;
+      status_d.loading[open_word.table_sel] = 1'b1;
+      table_len_d[open_word.table_sel] = req_i.length;
       state_d = StPrepare;
-      sel_d = req_i.table_sel;
+      sel_d = open_word.table_sel;
       length_d = req_i.length;
       error_d = 1'b0;
       clear_idx_d = '0;

@@ -61,6 +61,8 @@ module atd_in_frame
   count_t saturated_count_q;
   count_t erased_count_q;
 
+  logic query_same_q;
+
   logic stray_q;
   logic stray_tlast_q;
   tag_t stray_tid_q;
@@ -124,13 +126,15 @@ module atd_in_frame
         StWait: begin
           if (head_valid_i && head_user_i && head_tid_i == tag_q) begin
             take_data = slot_free;
-          end else if (head_valid_i && head_user_i && query_queued_i) begin
+          end else if (head_valid_i && head_user_i && query_same_q && query_queued_i) begin
             // the packet was lost, the beat stays for the next job
             state_d = StFill;
             ended_d = 1'b1;
             length_error_d = 1'b1;
           end else begin
-            discard = head_valid_i;
+            // the queue answers for the tag of the previous cycle, so a new first beat waits one
+            // cycle before it is discarded
+            discard = head_valid_i && (query_same_q || !head_user_i);
           end
         end
         StPacket: begin
@@ -244,6 +248,15 @@ module atd_in_frame
     end else if (fresh_q) begin
       saturated_count_q <= saturated_count_q + count_t'(saturated_lanes);
       erased_count_q <= erased_count_q + count_t'(erased_lanes);
+    end
+  end
+
+  // the head of the previous cycle is still there, so the queue answer is for its tag
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_same_q <= 1'b0;
+    end else begin
+      query_same_q <= head_valid_i && !head_pop_o;
     end
   end
 

@@ -186,10 +186,17 @@ package atd_pkg;
 
   typedef struct packed {
     tbl_op_e op;
-    logic table_sel;
     block_len_t length;
     logic [ApbDataWidth-1:0] data;
   } tbl_req_t;
+
+  // TBL_OPEN word, also passed on as the data of an open request
+  typedef struct packed {
+    logic reserved_high;
+    block_len_t length;
+    logic [14:0] reserved_low;
+    logic table_sel;
+  } tbl_open_word_t;
 
   typedef struct packed {
     logic [1:0] valid;

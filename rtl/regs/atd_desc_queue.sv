@@ -40,6 +40,7 @@ module atd_desc_queue
   logic [Depth-1:0] live;
   logic [Depth-1:0] abort_match;
   logic [Depth-1:0] query_match;
+  tag_t query_tag_q;
   logic [Depth-1:0] retire_mask;
   logic [Depth-1:0] retire_onehot;
   logic [Depth-1:0] retire_shift;
@@ -52,12 +53,22 @@ module atd_desc_queue
     for (int unsigned i = 0; i < Depth; i++) begin
       live[i] = valid_q[i] && !aborted_q[i];
       abort_match[i] = abort_valid_i && live[i] && (entry_q[i].word1.tag == abort_tag_i);
-      query_match[i] = live[i] && !abort_match[i] && (entry_q[i].word1.tag == query_tag_i);
+      query_match[i] = live[i] && !abort_match[i] && (entry_q[i].word1.tag == query_tag_q);
     end
   end
 
   assign abort_hit_o = |abort_match;
   assign query_queued_o = |query_match;
+
+  // the query tag is registered to keep the compares off the input stage's paths, so the answer
+  // is for the tag of the previous cycle against the entries of this one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_tag_q <= '0;
+    end else begin
+      query_tag_q <= query_tag_i;
+    end
+  end
 
   // head
   // a head whose abort is being applied this cycle is held back, so it is never taken and

@@ -98,9 +98,9 @@ module atd_regs
   logic tbl_req_valid_d, tbl_req_valid_q;
   tbl_req_t tbl_req_d, tbl_req_q;
   logic load_active_d, load_active_q;
-  logic load_table_d, load_table_q;
   block_len_t load_len_d, load_len_q;
   block_len_t load_left_d, load_left_q;
+  tbl_open_word_t open_word;
   logic open_table;
   block_len_t open_len;
 
@@ -116,6 +116,7 @@ module atd_regs
   logic cpl_in_ready;
   job_status_t cpl_in_data;
   logic cpl_in_table_sel;
+  logic abort_turn_d, abort_turn_q;
   logic cpl_push;
   logic cpl_out_valid;
   logic cpl_pop;
@@ -150,8 +151,9 @@ module atd_regs
                    !reserved_q[staged_q.word1.tag];
   assign push = push_cmd && push_ok;
 
-  assign open_table = pwdata_i[0];
-  assign open_len = pwdata_i[16+:BlockLenWidth];
+  assign open_word = tbl_open_word_t'(pwdata_i);
+  assign open_table = open_word.table_sel;
+  assign open_len = open_word.length;
   assign tbl_open_ok = !tbl_locked_o[open_table] && open_len >= MinLen && open_len <= MaxLen;
   assign tbl_data_ok = load_active_q;
   assign tbl_issue = (tbl_open_cmd && tbl_open_ok) || (tbl_data_cmd && tbl_data_ok);
@@ -250,7 +252,6 @@ module atd_regs
     tbl_req_valid_d = tbl_req_valid_q;
     tbl_req_d = tbl_req_q;
     load_active_d = load_active_q;
-    load_table_d = load_table_q;
     load_len_d = load_len_q;
     load_left_d = load_left_q;
 
@@ -262,11 +263,9 @@ module atd_regs
     if (tbl_open_cmd && tbl_open_ok) begin
       tbl_req_valid_d = 1'b1;
       tbl_req_d.op = TblOpOpen;
-      tbl_req_d.table_sel = open_table;
       tbl_req_d.length = open_len;
       tbl_req_d.data = pwdata_i;
       load_active_d = 1'b1;
-      load_table_d = open_table;
       load_len_d = open_len;
       load_left_d = (open_len + 1'b1) >> 1;
     end
@@ -275,7 +274,6 @@ module atd_regs
     if (tbl_data_cmd && tbl_data_ok) begin
       tbl_req_valid_d = 1'b1;
       tbl_req_d.op = TblOpData;
-      tbl_req_d.table_sel = load_table_q;
       tbl_req_d.length = load_len_q;
       tbl_req_d.data = pwdata_i;
       load_left_d = load_left_q - 1'b1;
@@ -291,7 +289,6 @@ module atd_regs
       tbl_req_valid_q <= 1'b0;
       tbl_req_q <= '0;
       load_active_q <= 1'b0;
-      load_table_q <= 1'b0;
       load_len_q <= '0;
       load_left_q <= '0;
     end else begin
@@ -301,7 +298,6 @@ module atd_regs
       tbl_req_valid_q <= tbl_req_valid_d;
       tbl_req_q <= tbl_req_d;
       load_active_q <= load_active_d;
-      load_table_q <= load_table_d;
       load_len_q <= load_len_d;
       load_left_q <= load_left_d;
     end
@@ -334,24 +330,36 @@ module atd_regs
       .live_count_o(queued_count)
   );
 
-  // completion sources in fixed priority: queued aborts, then aborts in the input stage,
-  // then the iteration controller
+  // completion sources: queued aborts first, then whichever of the input stage's aborts and the
+  // iteration controller holds the turn
   always_comb begin
     retire_record = '0;
     retire_record.word0.tag = retire_tag;
     retire_record.word0.result = ResAborted;
   end
 
-  assign retire_ready = cpl_in_ready;
-  assign abort_cpl_ready_o = cpl_in_ready && !retire_valid;
-  assign cpl_ready_o = cpl_in_ready && !retire_valid && !abort_cpl_valid_i;
+  // The turn is registered so that neither ready depends on the other source's valid. A waiting
+  // abort record takes the turn in the next cycle, and hands it back once it is accepted.
+  assign abort_turn_d = abort_cpl_valid_i && !(abort_turn_q && cpl_in_ready && !retire_valid);
 
-  assign cpl_in_valid = retire_valid || abort_cpl_valid_i || cpl_valid_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_turn_q <= 1'b0;
+    end else begin
+      abort_turn_q <= abort_turn_d;
+    end
+  end
+
+  assign retire_ready = cpl_in_ready;
+  assign abort_cpl_ready_o = cpl_in_ready && !retire_valid && abort_turn_q;
+  assign cpl_ready_o = cpl_in_ready && !retire_valid && !abort_turn_q;
+
+  assign cpl_in_valid = retire_valid || (abort_turn_q ? abort_cpl_valid_i : cpl_valid_i);
   always_comb begin
     if (retire_valid) begin
       cpl_in_data = retire_record;
       cpl_in_table_sel = retire_table_sel;
-    end else if (abort_cpl_valid_i) begin
+    end else if (abort_turn_q) begin
       cpl_in_data = abort_cpl_i;
       cpl_in_table_sel = abort_cpl_table_sel_i;
     end else begin
@@ -480,7 +488,9 @@ module atd_regs
 
   // apb strobes and protection are ignored, and the interleaver unit reports no locks
   logic unused;
-  assign unused = ^{pstrb_i, pprot_i, tbl_status_i.locked};
+  assign unused = ^{
+    pstrb_i, pprot_i, tbl_status_i.locked, open_word.reserved_high, open_word.reserved_low
+  };
 
   // checks
   // checked from the clock after the first reset edge, when every flop holds its reset value

@@ -196,30 +196,6 @@ async def abort_at_half_end(dut):
     assert set(seen) == {target - 1, target}, f"halves {seen}, expected {target - 1} then {target}"
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def table_requests_name_their_table(dut):
-    tb = await Bench.create(dut, "table_requests_name_their_table")
-    regs = dut.u_regs
-    sel_bit = len(regs.tbl_req_o) - 2
-    seen = []
-
-    # the table select sits below the operation bit, at the top of the request word
-    async def watch():
-        while True:
-            await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(regs.tbl_req_valid_o.value) and int(regs.tbl_req_ready_i.value):
-                seen.append(int(regs.tbl_req_o.value) >> sel_bit & 1)
-
-    cocotb.start_soon(watch())
-    for sel, length in ((1, 64), (0, 41), (1, 40)):
-        seen.clear()
-        await tb.load_random_table(sel, length)
-        assert len(seen) == 1 + (length + 1) // 2, f"{len(seen)} requests for a table of {length} entries"
-        assert set(seen) == {sel}, f"requests of a table {sel} load name tables {seen}"
-    await tb.finish()
-
-
 # the abort timings are set for one engine, so the sweep builds do not run this file
 @pytest.mark.parametrize("parameters", [{"NUM_ENGINES": 1}], ids=build_id)
 def test_top_mutants(parameters):
