@@ -97,9 +97,10 @@ Results
 
 The first run used the test of each row as drawn. M17 (``'0`` assigned to an
 unpacked array) and M25 (``'0`` assigned to an enum, Verilator ``ENUMVALUE``)
-did not build and were replaced by M31 and M32. Nine mutants survived. Seven are killed by
-the new tests in ``dv/tests/top/test_top_mutants.py``, one was proved
-equivalent with eqy and one is waived.
+did not build and were replaced by M31 and M32. Nine mutants survived. Six are
+killed by the new tests in ``dv/tests/top/test_top_mutants.py``, one was proved
+equivalent with eqy and one is waived. The line of the ninth, M29, was removed
+later, and M33 was drawn in its place.
 
 ===== ===== ======== ======== ============ ============ ===========================
 Id    Unit  Class    Operator First run    Final        Test
@@ -132,10 +133,11 @@ M25   out   control  zero     build error  removed      none
 M26   out   datapath const    survived     killed       ``top_mutants``
 M27   regs  datapath bitwise  survived     killed       ``top_mutants``
 M28   regs  datapath const    killed       killed       ``top_registers``
-M29   regs  control  zero     survived     killed       ``top_mutants``
+M29   regs  control  zero     survived     removed      none
 M30   regs  control  zero     killed       killed       ``top_registers``
 M31   out   control  zero     killed       killed       ``top_stopping``
 M32   xmem  datapath zero     killed       killed       ``atd_xmem[2-48-1024]``
+M33   regs  control  logic    killed       killed       ``top_registers``
 ===== ===== ======== ======== ============ ============ ===========================
 
 Names starting with ``top_`` are ``dv/tests/top/test_<name>.py`` at
@@ -169,12 +171,11 @@ M27 (``atd_desc_queue``) never marks a queued job as aborted.
 ``abort_waiting_jobs`` keeps both channel buffers busy, so a fourth job stays
 in the descriptor queue, and aborts it and the job the input stage holds.
 
-M29 (``atd_regs``) sends the data requests of a table load with table 0
+M29 (``atd_regs``) sent the data requests of a table load with table 0
 whatever table was opened. The interleaver takes the table from the open
-request, so the packet and status stay the same.
-``table_requests_name_their_table`` checks the table select of every request on
-the port from the register file to the interleaver during loads of both
-tables.
+request, so the packet and status stayed the same, and only a check of the
+internal request port could kill it. The table select was then dropped from
+the data requests, which removed the line and the check with it.
 
 M12 (``atd_ext_out``, ``>`` made ``>=`` in the soft-output clamp) is
 equivalent, because an APP value equal to the clamp limit gives the same soft
