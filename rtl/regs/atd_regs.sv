@@ -486,7 +486,8 @@ module atd_regs
 
   assign irq_o = |(irq_status & irq_enable_q);
 
-  // apb strobes and protection are ignored, and the interleaver unit reports no locks
+  // apb strobes, protection and the reserved bits of TBL_OPEN are ignored, and the interleaver
+  // unit reports no locks
   logic unused;
   assign unused = ^{
     pstrb_i, pprot_i, tbl_status_i.locked, open_word.reserved_high, open_word.reserved_low
