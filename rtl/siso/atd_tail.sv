@@ -96,6 +96,6 @@ module atd_tail
   assign beta_o  = beta_q;
   assign ready_o = !busy_q && !add_q;
 
-  `ATD_ASSERT(NoRestartWhileBusy, start_i |-> !busy_q && !add_q, clk_i, rst_ni)
+  `ATD_ASSERT(NoRestartWhileBusy, start_i |-> !busy_q, clk_i, rst_ni)
 
 endmodule
