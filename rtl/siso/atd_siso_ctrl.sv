@@ -94,12 +94,14 @@ module atd_siso_ctrl
   pos_t rel_len_q;
   pos_t len_q;
   pos_t bnd_rest;
+  pos_t own_len;
   logic last_engine_q;
   len_t bnd_len_q;
   logic bnd_last_q;
   logic single_window_q;
 
   assign bnd_rest = rel_len_q - pos_t'(cfg_q.seg_len);
+  assign own_len  = rel_len_q <= pos_t'(cfg_q.seg_len) ? rel_len_q : pos_t'(cfg_q.seg_len);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,7 +122,7 @@ module atd_siso_ctrl
         StRel:   rel_len_q <= pos_t'(cfg_q.block_len) - seg_base_q;
         StLimits: begin
           last_engine_q <= rel_len_q <= pos_t'(cfg_q.seg_len);
-          len_q <= rel_len_q <= pos_t'(cfg_q.seg_len) ? rel_len_q : pos_t'(cfg_q.seg_len);
+          len_q <= own_len;
           bnd_len_q <= bnd_rest >= pos_t'(WindowLen) ? len_t'(WindowLen) : len_t'(bnd_rest);
           bnd_last_q <= bnd_rest <= pos_t'(WindowLen);
           single_window_q <= cfg_q.seg_len == block_len_t'(WindowLen);
@@ -171,7 +173,7 @@ module atd_siso_ctrl
   logic fill_more;
   logic issue;
   logic fill_win_end;
-  pos_t fill_rest;
+  pos_t fill_rest_q;
 
   // descriptor of the window entering the rotation
   always_comb begin
@@ -213,10 +215,11 @@ module atd_siso_ctrl
   end
 
   // fill issue, one step per cycle into the windows the rotation allows
-  assign fill_rest = len_q - fill_off_q;
-  assign fill_more = fill_rest > 0;
+  // The remaining length is counted down in its own register rather than taken as len_q minus
+  // fill_off_q, to keep the subtraction out of the issue path to the channel memory.
+  assign fill_more = fill_rest_q > 0;
   assign issue = state_q == StRun && fill_more && (fill_win_q <= slot_q + 1'b1) && issue_ready_i;
-  assign fill_win_end = fill_idx_q == step_idx_t'(WindowLen - 1) || fill_rest == pos_t'(1);
+  assign fill_win_end = fill_idx_q == step_idx_t'(WindowLen - 1) || fill_rest_q == pos_t'(1);
 
   assign chan_rd_en_o = issue;
   assign chan_rd_addr_o = offset_t'(fill_off_q);
@@ -226,7 +229,7 @@ module atd_siso_ctrl
   assign issue_buf_o = fill_buf_q;
   assign issue_idx_o = fill_idx_q;
   assign issue_assign_o = fill_idx_q == '0;
-  assign issue_len_o = fill_rest >= pos_t'(WindowLen) ? len_t'(WindowLen) : len_t'(fill_rest);
+  assign issue_len_o = fill_rest_q >= pos_t'(WindowLen) ? len_t'(WindowLen) : len_t'(fill_rest_q);
 
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,6 +243,7 @@ module atd_siso_ctrl
       desc_q <= '{default: '0};
       fill_win_q <= '0;
       fill_off_q <= '0;
+      fill_rest_q <= '0;
       fill_idx_q <= '0;
       fill_buf_q <= '0;
     end else if (half_start_i) begin
@@ -252,6 +256,7 @@ module atd_siso_ctrl
       desc_q <= '{default: '0};
       fill_win_q <= '0;
       fill_off_q <= '0;
+      fill_rest_q <= '0;
       fill_idx_q <= '0;
       fill_buf_q <= '0;
     end else if (half_abort_i) begin
@@ -272,8 +277,8 @@ module atd_siso_ctrl
       endcase
 
       if (state_q == StLimits) begin
-        desc_q[0] <=
-            first_desc(rel_len_q <= pos_t'(cfg_q.seg_len) ? rel_len_q : pos_t'(cfg_q.seg_len));
+        desc_q[0]   <= first_desc(own_len);
+        fill_rest_q <= own_len;
       end
 
       if (go) begin
@@ -289,7 +294,8 @@ module atd_siso_ctrl
       end
 
       if (issue) begin
-        fill_off_q <= fill_off_q + 1'b1;
+        fill_off_q  <= fill_off_q + 1'b1;
+        fill_rest_q <= fill_rest_q - 1'b1;
         if (fill_win_end) begin
           fill_idx_q <= '0;
           fill_win_q <= fill_win_q + 1'b1;
@@ -370,6 +376,8 @@ module atd_siso_ctrl
   // checks
   `ATD_ASSERT(SlotPosBounded, state_q == StRun |-> slot_pos_q <= len_q + pos_t'(WindowLen), clk_i,
               rst_ni)
+  `ATD_ASSERT(FillRestTracksOffset, state_q == StRun |-> fill_rest_q == len_q - fill_off_q, clk_i,
+              rst_ni)
   `ATD_ASSERT(FillAheadBounded, state_q == StRun |-> fill_win_q <= slot_q + win_num_t'(2), clk_i,
               rst_ni)
   `ATD_ASSERT(FillOwnsBuffer, issue |-> fill_buf_q == buf_idx_t'(32'(fill_win_q) % NumWindowBufs),
@@ -384,7 +392,7 @@ module atd_siso_ctrl
   `ATD_ASSERT(NoStartWhileBusy, half_start_i |-> state_q == StIdle, clk_i, rst_ni)
   `ATD_COVER(EngineWithoutSteps, half_start_i && inactive, clk_i, rst_ni)
   `ATD_COVER(PartialLastWindow,
-             issue && fill_rest == pos_t'(1) && fill_idx_q != step_idx_t'(WindowLen - 1), clk_i,
+             issue && fill_rest_q == pos_t'(1) && fill_idx_q != step_idx_t'(WindowLen - 1), clk_i,
              rst_ni)
   `ATD_COVER(NeighbourAcquisition, acq_tok_o.valid && acq_tok_o.from_bnd, clk_i, rst_ni)
 
