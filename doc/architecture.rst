@@ -128,3 +128,22 @@ of each state in separate registers. The next step adds metric, correction and
 branch metric through a carry-save stage and computes the candidate difference
 from the same registered operands, so one carry-propagate add closes the loop.
 Metrics are 14 bits with modulo normalization.
+
+Engine stall
+------------
+
+The rotation of an engine advances on a single enable. The step tokens, the
+branch metric units, the three recursion units, the alpha buffers, the LLR
+trees and the extrinsic datapath all hold while it is low. The window fill,
+the read requests and the responses run on their own handshakes and keep
+going.
+
+The enable is decoded from registers only: the engine's run state, the count
+of the four-entry write queue in front of the network, the cycle within the
+slot, and a flag registered one cycle ahead that lets a slot end only when the
+next window, the boundary copy and the tail metrics are ready. The write
+network's ready only pops the queue and never reaches the enable in the same
+cycle. An extrinsic value enters the queue only in a cycle with the enable
+high, and the enable is low while the queue is full, so every value is queued
+once and leaves once. The rotation stops while the queue is full and restarts
+in the cycle after the network takes a value.
