@@ -1,4 +1,5 @@
-from collections import defaultdict, deque
+import copy
+from collections import OrderedDict, defaultdict, deque
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -8,7 +9,25 @@ from .job import Job, Params, Status, config_error
 from .stream import LANES, Beat, condition, depuncture, llr_count, output_beats, unpack_lanes
 
 QUEUE_DEPTH = 16
+CHANNEL_BUFFERS = 2
 STRAY_COUNT_MAX = (1 << 32) - 1
+DECODE_CACHE_SIZE = 64
+
+_decode_cache: OrderedDict = OrderedDict()
+
+
+def _decode_cached(job: Job, llrs: np.ndarray, pi: np.ndarray, params: Params):
+    # copies of the model decode the same jobs, so results are shared between them
+    key = (tuple(job.desc_words()), llrs.tobytes(), pi.tobytes(), tuple(vars(params).values()))
+    result = _decode_cache.get(key)
+    if result is None:
+        result = decode(job, depuncture(llrs, job), pi, params)
+        _decode_cache[key] = result
+        if len(_decode_cache) > DECODE_CACHE_SIZE:
+            _decode_cache.popitem(last=False)
+    else:
+        _decode_cache.move_to_end(key)
+    return result
 
 
 @dataclass
@@ -24,6 +43,7 @@ class _Load:
     job: Job
     pi: np.ndarray
     count: int
+    has_buffer: bool = True
     values: list = field(default_factory=list)
     started: bool = False
 
@@ -69,6 +89,41 @@ class AtdModel:
         self.completed: list[Status] = []
         self.decoded: list[tuple[int, object]] = []
         self.unclaimed: dict[int, deque[Completion]] = defaultdict(deque)
+
+    def fork(self) -> "AtdModel":
+        # jobs, tables, beats and decode results are never changed in place, so they are shared
+        other = copy.copy(self)
+        other.tables = list(self.tables)
+        other.queue = deque(self.queue)
+        other.loading = None if self.loading is None else copy.copy(self.loading)
+        if other.loading is not None:
+            other.loading.values = list(self.loading.values)
+        other.pending = [copy.copy(entry) for entry in self.pending]
+        for entry in other.pending:
+            entry.status = copy.copy(entry.status)
+        other.reserved = set(self.reserved)
+        other.backlog = deque(self.backlog)
+        other.expected_packets = list(self.expected_packets)
+        other.expected_status = list(self.expected_status)
+        other.completed = list(self.completed)
+        other.decoded = list(self.decoded)
+        other.unclaimed = defaultdict(deque, {tag: deque(waiting) for tag, waiting in self.unclaimed.items()})
+        return other
+
+    def state_of(self, tag: int) -> str | None:
+        tag &= 0xFF
+        if any(job.tag == tag for job in self.queue):
+            return "queued"
+        if self.loading is not None and self.loading.job.tag == tag:
+            return "loading" if self.loading.has_buffer else "waiting"
+        for entry in self.pending:
+            if entry.job.tag == tag:
+                return "failed" if entry.llrs is None else "loaded"
+        return None
+
+    def buffers_in_use(self) -> int:
+        loaded = sum(1 for entry in self.pending if entry.llrs is not None)
+        return loaded + int(self.loading is not None and self.loading.has_buffer)
 
     # tables
 
@@ -125,6 +180,7 @@ class AtdModel:
                 self.reserved.add(tag)
                 self._complete(Status(tag, Status.ABORTED))
                 return
+        # a job that waits for a channel buffer counts as loading and has received nothing
         if self.loading is not None and self.loading.job.tag == tag:
             load = self.loading
             self.loading = None
@@ -142,6 +198,7 @@ class AtdModel:
                 self.pending.remove(entry)
                 entry.status.result = Status.ABORTED
                 self._complete(entry.status)
+                self._grant()
             else:
                 entry.aborted_halves = halves
             return
@@ -155,7 +212,15 @@ class AtdModel:
             elif not table.valid or table.length != job.block_len:
                 self._fail(job, Status.TABLE_ERROR)
             else:
-                self.loading = _Load(job, table.pi.copy(), llr_count(job))
+                has_buffer = self.buffers_in_use() < CHANNEL_BUFFERS
+                self.loading = _Load(job, table.pi.copy(), llr_count(job), has_buffer)
+
+    def _grant(self):
+        # a freed channel buffer goes to the job that waits for one, which may take held beats
+        load = self.loading
+        if load is not None and not load.has_buffer and self.buffers_in_use() < CHANNEL_BUFFERS:
+            load.has_buffer = True
+            self._feed()
 
     def _fail(self, job: Job, result: int):
         # reserved from the moment the input stage rejects the job, so a packet that is discarded
@@ -207,7 +272,7 @@ class AtdModel:
 
         self._take()
         load = self.loading
-        if load is None:
+        if load is None or not load.has_buffer:
             if self.hold_when_idle and beat.tuser:
                 return False
             self._stray(beat)
@@ -256,26 +321,34 @@ class AtdModel:
 
     # decoding
 
-    def run(self) -> None:
+    def run(self, until: int | None = None) -> None:
+        # each loaded job ends in turn and frees its channel buffer, which can let the job that
+        # waits for one load from the held beats; with a tag, stop once that job has ended
         while self.pending:
             entry = self.pending.pop(0)
-            status = entry.status
-            if entry.llrs is None:
-                self._complete(status)
-                continue
-            job = entry.job
-            result = decode(job, depuncture(entry.llrs, job), entry.pi, self.params)
+            self._end(entry)
+            self._grant()
+            if until is not None and entry.job.tag == until & 0xFF:
+                return
 
-            # an abort that arrives after the last half has no effect
-            if entry.aborted_halves is not None and entry.aborted_halves < result.halves:
-                status.result = Status.ABORTED
-                status.halves = entry.aborted_halves
-                self._complete(status)
-                continue
+    def _end(self, entry: _Pending):
+        status = entry.status
+        if entry.llrs is None:
+            self._complete(status)
+            return
+        job = entry.job
+        result = _decode_cached(job, entry.llrs, entry.pi, self.params)
 
-            self.decoded.append((job.tag, result))
-            status.result = result.result
-            status.halves = result.halves
-            status.crc_pass = result.crc_pass
-            soft = result.soft if job.soft_en else None
-            self._complete(status, output_beats(result.hard, soft, job.tag))
+        # an abort that arrives after the last half has no effect
+        if entry.aborted_halves is not None and entry.aborted_halves < result.halves:
+            status.result = Status.ABORTED
+            status.halves = entry.aborted_halves
+            self._complete(status)
+            return
+
+        self.decoded.append((job.tag, result))
+        status.result = result.result
+        status.halves = result.halves
+        status.crc_pass = result.crc_pass
+        soft = result.soft if job.soft_en else None
+        self._complete(status, output_beats(result.hard, soft, job.tag))

@@ -360,17 +360,17 @@ def test_claim_matches_records_by_tag(model, rng):
     third, _, v3 = stimulus(model, rng, 3)
     assert model.push(first) and model.push(second) and model.push(third)
     model.input_beats(pack_beats(v1, 1) + pack_beats(v2, 2) + pack_beats(v3, 3))
-    model.abort(3)
+    model.abort(2)
     model.run()
-    assert [status.tag for status in model.completed] == [3, 1, 2]
+    assert [status.tag for status in model.completed] == [2, 1, 3]
 
     # records seen in another order are still found by tag
     assert model.unclaimed_count() == 3
     for tag in (1, 2, 3):
         claimed = model.claim(tag)
         assert claimed.status.tag == tag
-        assert claimed.words == model.expected_status[[3, 1, 2].index(tag)]
-        assert claimed.packet == model.expected_packets[[3, 1, 2].index(tag)]
+        assert claimed.words == model.expected_status[[2, 1, 3].index(tag)]
+        assert claimed.packet == model.expected_packets[[2, 1, 3].index(tag)]
     assert model.claim(1) is None
     assert model.unclaimed_count() == 0
 
@@ -401,3 +401,119 @@ def test_reserved_descriptor_bits_are_ignored():
     model.run()
     assert model.expected_status == []
     assert model.loading.job == job
+
+
+# channel buffers
+
+
+def three_jobs(model, rng):
+    blocks = [stimulus(model, rng, tag) for tag in (1, 2, 3)]
+    for job, _, _ in blocks:
+        assert model.push(job)
+    return blocks
+
+
+def test_third_job_waits_for_a_channel_buffer(model, rng):
+    blocks = three_jobs(model, rng)
+    model.input_beats(pack_beats(blocks[0][2], 1) + pack_beats(blocks[1][2], 2))
+    assert [model.state_of(tag) for tag in (1, 2, 3)] == ["loaded", "loaded", "waiting"]
+    assert model.buffers_in_use() == 2
+
+    # the first beat is held while the job waits, a beat that continues no packet is a stray
+    model.input_beats([Beat(0, 3, 0, 0)] + pack_beats(blocks[2][2], 3))
+    assert model.stray_count == 1
+    assert len(model.backlog) == len(pack_beats(blocks[2][2], 3))
+
+    model.run(until=1)
+    assert model.state_of(3) == "loaded" and not model.backlog
+    model.run()
+    statuses = {status.tag: status for status in model.completed}
+    assert all(statuses[tag].result == Status.CONVERGED for tag in (1, 2, 3))
+    assert model.expected_packets[2] == output_beats(blocks[2][1], None, 3)
+
+
+def test_abort_of_a_job_waiting_for_a_buffer(model, rng):
+    blocks = three_jobs(model, rng)
+    late = pack_beats(blocks[2][2], 3)
+    model.input_beats(pack_beats(blocks[0][2], 1) + pack_beats(blocks[1][2], 2) + late)
+    model.abort(3)
+
+    # it took no input, so it reports no counts and keeps its tag until its TLAST beat
+    assert status_of(model, 0) == Status(3, Status.ABORTED)
+    assert model.reserved == {3}
+    assert len(model.backlog) == len(late)
+    fourth, _, v4 = stimulus(model, rng, 4)
+    assert model.push(fourth)
+    assert model.state_of(4) == "waiting" and model.stray_count == 0
+
+    # the next job to get a buffer finds the late packet, which ends the reservation
+    model.input_beats(pack_beats(v4, 4))
+    model.run(until=1)
+    assert model.reserved == set() and model.stray_count == len(late)
+    assert model.state_of(4) == "loaded"
+    model.run()
+    assert [status.tag for status in model.completed] == [3, 1, 2, 4]
+
+
+def test_abort_of_a_loaded_job_frees_its_buffer(model, rng):
+    blocks = three_jobs(model, rng)
+    model.input_beats(pack_beats(blocks[0][2], 1) + pack_beats(blocks[1][2], 2) + pack_beats(blocks[2][2], 3))
+    assert model.state_of(3) == "waiting"
+    model.abort(2)
+    assert model.state_of(3) == "loaded" and not model.backlog
+    model.run()
+    assert [status.tag for status in model.completed] == [2, 1, 3]
+
+
+def test_next_job_is_taken_while_no_buffer_is_free(model, rng):
+    blocks = three_jobs(model, rng)
+    assert model.push(Job(block_len=LENGTH + 1, tag=4))
+    assert model.push(Job(block_len=LENGTH, tag=5, iter_cap=0))
+    for job, _, v in blocks:
+        model.input_beats(pack_beats(v, job.tag))
+    assert model.state_of(3) == "waiting" and model.state_of(4) == "queued"
+
+    # the table check and the configuration check happen when the input stage takes a job
+    model.run(until=1)
+    assert model.state_of(4) == "failed" and model.state_of(5) == "failed"
+    assert model.reserved == {4, 5}
+    model.run()
+    assert [status.result for status in model.completed] == [
+        Status.CONVERGED, Status.CONVERGED, Status.CONVERGED, Status.TABLE_ERROR, Status.CONFIG_ERROR
+    ]
+
+
+def test_queue_fills_behind_a_job_waiting_for_a_buffer(model, rng):
+    blocks = three_jobs(model, rng)
+    for job, _, v in blocks:
+        model.input_beats(pack_beats(v, job.tag))
+    jobs = [Job(block_len=LENGTH, tag=tag) for tag in range(10, 27)]
+    assert all(model.push(job) for job in jobs[:16])
+    assert not model.push(jobs[16])
+    model.run(until=1)
+    assert model.push(jobs[16])
+
+
+def test_first_beat_of_a_later_job_is_held_during_a_buffer_wait(model, rng):
+    blocks = three_jobs(model, rng)
+    fourth, _, v4 = stimulus(model, rng, 4)
+    assert model.push(fourth)
+    model.input_beats(pack_beats(blocks[0][2], 1) + pack_beats(blocks[1][2], 2) + pack_beats(v4, 4))
+
+    # only when the buffer frees does the beat show that the packet of tag 3 was lost
+    assert model.state_of(3) == "waiting" and model.stray_count == 0
+    model.run()
+    statuses = {status.tag: status for status in model.completed}
+    assert statuses[3].length_error and statuses[3].erased == llr_count(blocks[2][0])
+    assert statuses[4].result == Status.CONVERGED and not statuses[4].length_error
+
+
+def test_fork_is_independent(model, rng):
+    blocks = three_jobs(model, rng)
+    model.input_beats(pack_beats(blocks[0][2], 1)[:3])
+    other = model.fork()
+    other.input_beats(pack_beats(blocks[0][2], 1)[3:])
+    other.abort(2)
+    assert model.state_of(1) == "loading" and model.state_of(2) == "queued"
+    assert len(model.loading.values) == 48 and not model.completed
+    assert other.state_of(1) == "loaded" and other.state_of(2) is None and other.completed
