@@ -1,6 +1,7 @@
 import re
 import zlib
 from collections import deque
+from dataclasses import dataclass
 from unittest import mock
 
 import numpy as np
@@ -26,7 +27,7 @@ from atd_model.crc import crc_register  # noqa: E402
 from atd_model.encoder import encode, transmitted_bits  # noqa: E402
 from atd_model.job import Status, config_error  # noqa: E402
 from atd_model.stream import llr_count, pack_beats  # noqa: E402
-from atd_model.top import _Table  # noqa: E402
+from atd_model.top import AtdModel, _Table  # noqa: E402
 
 PERIPH_BUILD = runner.BUILD / "top-periph"
 HEADER = REPO / "sw" / "atd_regs.h"
@@ -43,6 +44,46 @@ TABLE_ERROR = Status.TABLE_ERROR
 
 # a cap of 15 without a stop rule runs 31 halves, the most a status can report
 NO_EFFECT_HALVES = 31
+
+# an abort may land a few beats before or after the write to ABORT completes, because the
+# register write and the two-beat input buffer each add latency the ports do not show
+ABORT_WINDOW_BEATS = 3
+ABORT_WINDOW_CYCLES = 24
+ABORT_RESOLVE_CYCLES = 400000
+
+
+@dataclass
+class World:
+    model: AtdModel
+    label: str = "nominal"
+    decode_abort: int | None = None
+    deferred: tuple | None = None
+    packet_cursor: int = 0
+    effect: bool = False
+
+    def fork(self, label=None):
+        copy = World(self.model.fork(), self.label, self.decode_abort, self.deferred, self.packet_cursor, self.effect)
+        if label is not None:
+            copy.label = label
+        return copy
+
+    def signature(self):
+        model = self.model
+        loading = model.loading
+        return (
+            self.decode_abort,
+            self.deferred,
+            model.stray_count,
+            model.irq_stray,
+            model.draining,
+            tuple(sorted(model.reserved)),
+            tuple(job.tag for job in model.queue),
+            None if loading is None else (loading.job.tag, len(loading.values), loading.has_buffer, loading.started),
+            tuple((entry.job.tag, entry.status.words(), entry.aborted_halves) for entry in model.pending),
+            tuple(model.backlog),
+            tuple(sorted(model.expected_status)),
+            sum(1 for packet in model.expected_packets[self.packet_cursor :] if packet),
+        )
 
 
 def run_periph(test_file, parameters):
@@ -80,6 +121,15 @@ def crc_appended(message, degree, poly, init):
 
 
 class PeriphBench(Bench):
+    # every world is one reading of the block's timing that the ports have not yet ruled out
+    @property
+    def model(self):
+        return self.worlds[0].model
+
+    @model.setter
+    def model(self, value):
+        self.worlds = [World(value)]
+
     def __init__(self, dut, name, in_gaps=0.0, out_gaps=0.0, out_stalls=0.0):
         super().__init__(dut, name)
 
@@ -104,11 +154,12 @@ class PeriphBench(Bench):
         self.partial = []
         self.received = deque()
         self.packets_matched = 0
-        self.packet_cursor = 0
         self.records = []
-        self.decode_aborts = set()
         self.pushed = []
         self.tables = {}
+        self.recent = deque(maxlen=ABORT_WINDOW_BEATS)
+        self.open_abort = None
+        self.landings = []
 
     @classmethod
     async def create(cls, dut, name, auto_pop=True, **gaps):
@@ -147,10 +198,13 @@ class PeriphBench(Bench):
             await RisingEdge(dut.clk_i)
             if self.presented is not None and int(dut.s_axis_tvalid_i.value) and int(dut.s_axis_tready_o.value):
                 self.beats_taken += 1
+                taken, to_model = self.presented
                 self.presented = None
+                if to_model:
+                    self.accept(taken)
             if self.presented is None and self.input_queue and not next(gaps):
                 self.presented = self.input_queue.popleft()
-            beat = self.presented
+            beat = self.presented[0] if self.presented is not None else None
             if beat is None:
                 dut.s_axis_tvalid_i.value = 0
                 dut.s_axis_tlast_i.value = 0
@@ -164,22 +218,31 @@ class PeriphBench(Bench):
             dut.s_axis_tvalid_i.value = 1
 
     def send(self, beats, model=True):
+        # the model sees each beat when the block accepts it, so tests queue beats freely
         beats = list(beats)
-        if model:
-            self.model.input_beats(beats)
         if beats:
             self.input_idle.clear()
-            self.input_queue.extend(beats)
+            self.input_queue.extend((beat, model) for beat in beats)
+
+    def accept(self, beat):
+        self.recent.append((self.cycle, [world.fork() for world in self.worlds], beat))
+        for world in self.worlds:
+            self.give(world, beat)
+
+    def give(self, world, beat):
+        world.model.input_beats([beat])
+        if world.deferred is None:
+            return
+        tag, beats, ahead = world.deferred
+        world.deferred = (tag, beats - 1, ahead) if beats > 1 else None
+        if world.deferred is None:
+            self.land(world, tag, ahead)
 
     def send_idle_strays(self, beats):
-        # with no job awaiting a packet the block drops a beat with TUSER low, while the model
-        # would hold it, so the model is told to discard these
+        # with no job awaiting a packet these are discarded as they arrive
         assert all(not beat.tuser for beat in beats)
         assert not self.model.backlog and self.model.loading is None
-        self.model.hold_when_idle = False
-        self.model.input_beats(list(beats))
-        self.model.hold_when_idle = True
-        self.send(beats, model=False)
+        self.send(beats)
 
     async def wait_input(self, cycles=20000):
         for _ in range(cycles // 16):
@@ -242,60 +305,181 @@ class PeriphBench(Bench):
 
     # model bookkeeping
 
-    def run_model_through(self, tag):
-        # the model decodes lazily, so a job aborted while decoding is not completed before its
-        # record shows how many halves it ran
-        pending = self.model.pending
-        index = next((i for i, entry in enumerate(pending) if entry.job.tag == tag), None)
-        if index is None:
-            return True
-        if any(entry.job.tag in self.decode_aborts for entry in pending[:index]):
-            return False
-        rest = pending[index + 1 :]
-        self.model.pending = pending[: index + 1]
-        self.model.run()
-        self.model.pending = rest
+    def each(self, action):
+        self.recent.clear()
+        return [action(world.model) for world in self.worlds]
+
+    def keep(self, survivors):
+        unique = {}
+        for world in survivors:
+            unique.setdefault(world.signature(), world)
+        self.worlds = list(unique.values())
+        self.recent.clear()
+
+    def land(self, world, tag, ahead):
+        # the loaded jobs ahead may already have ended in the block without the ports showing it
+        model = world.model
+        for _ in range(ahead):
+            loaded = [entry for entry in model.pending if entry.llrs is not None]
+            if not loaded or loaded[0].job.tag == tag:
+                break
+            model.run(until=loaded[0].job.tag)
+
+        # a loaded job may be decoding, so its record tells how many halves the abort left
+        state = model.state_of(tag)
+        world.effect = state not in (None, "failed")
+        if state == "loaded":
+            world.decode_abort = tag
+        else:
+            model.abort(tag)
+
+    def branch_abort(self, tag):
+        now = self.cycle
+        bases = [("at the write", 0, self.worlds)]
+        recent = [entry for entry in self.recent if now - entry[0] <= ABORT_WINDOW_CYCLES]
+        for index, (_, before, _) in enumerate(recent):
+            bases.append((f"{len(recent) - index} beats earlier", len(recent) - index, before))
+
+        candidates = []
+        for name, back, worlds in bases:
+            replay = [beat for _, _, beat in recent[len(recent) - back :]]
+            for world in worlds:
+                for ahead in range(3):
+                    candidate = world.fork(f"{name}, {ahead} jobs ended")
+                    self.land(candidate, tag, ahead)
+                    for beat in replay:
+                        self.give(candidate, beat)
+                    candidates.append(candidate)
+        for world in self.worlds:
+            for beats in range(1, ABORT_WINDOW_BEATS + 1):
+                for ahead in range(3):
+                    candidate = world.fork(f"{beats} beats later, {ahead} jobs ended")
+                    candidate.deferred = (tag, beats, ahead)
+                    candidates.append(candidate)
+        self.keep(candidates)
+        self.open_abort = (tag, now)
+
+    def expire(self):
+        if self.open_abort is None:
+            return
+        tag, written = self.open_abort
+        if self.cycle - written <= ABORT_WINDOW_CYCLES:
+            return
+        for world in self.worlds:
+            if world.deferred is not None:
+                _, _, ahead = world.deferred
+                world.deferred = None
+                self.land(world, tag, ahead)
+
+        # an abort that found no unfinished job in any reading is settled without a record
+        if not any(world.effect for world in self.worlds):
+            self.open_abort = None
+        self.keep(self.worlds)
+
+    def run_for_record(self, world, tag):
+        model = world.model
+        while not model.unclaimed.get(tag) and model.state_of(tag) is not None and model.pending:
+            first = model.pending[0]
+            if first.job.tag == world.decode_abort:
+                return False
+            model.run(until=first.job.tag)
         return True
 
-    def resolve_abort(self, tag, halves=None):
-        self.decode_aborts.discard(tag)
-        self.model.abort(tag, NO_EFFECT_HALVES if halves is None else halves)
+    def run_for_packet(self, world):
+        model = world.model
+        while not any(model.expected_packets[world.packet_cursor :]) and model.pending:
+            first = model.pending[0]
+            if first.job.tag == world.decode_abort:
+                return False
+            model.run(until=first.job.tag)
+        return True
+
+    def resolve(self, world, tag, halves):
+        if world.deferred is not None and world.deferred[0] == tag:
+            _, _, ahead = world.deferred
+            world.deferred = None
+            self.land(world, tag, ahead)
+        if world.decode_abort != tag:
+            return
+        world.decode_abort = None
+
+        # with no half completed the job may still have waited behind the decoding job, so it
+        # completes at once and the jobs ahead of it end only when their own records show it
+        if halves == 0:
+            world.model.abort(tag)
+        else:
+            world.model.abort(tag, NO_EFFECT_HALVES if halves is None else halves)
 
     def match_packets(self):
         while self.received:
             beats = self.received[0]
             tag = beats[0].tid
-            if tag in self.decode_aborts:
-                self.resolve_abort(tag)
-            if not self.run_model_through(tag):
+            self.expire()
+            for world in self.worlds:
+                if world.decode_abort == tag:
+                    self.resolve(world, tag, None)
+            if not all(self.run_for_packet(world) for world in self.worlds):
                 return
             self.received.popleft()
-            packets = self.model.expected_packets
-            while self.packet_cursor < len(packets) and not packets[self.packet_cursor]:
-                self.packet_cursor += 1
-            if self.packet_cursor >= len(packets):
-                self._fail(f"unexpected output packet of {len(beats)} beats with TID {tag}")
-            expected = packets[self.packet_cursor]
-            self.packet_cursor += 1
-            problems = compare_beats(expected, beats)
-            if problems:
-                self._fail(f"packet with TID {tag} (expected TID {expected[0].tid}): " + "; ".join(problems))
+
+            survivors = []
+            problems = None
+            for world in self.worlds:
+                packets = world.model.expected_packets
+                while world.packet_cursor < len(packets) and not packets[world.packet_cursor]:
+                    world.packet_cursor += 1
+                if world.packet_cursor >= len(packets):
+                    problems = problems or [f"unexpected output packet of {len(beats)} beats with TID {tag}"]
+                    continue
+                expected = packets[world.packet_cursor]
+                world.packet_cursor += 1
+                found = compare_beats(expected, beats)
+                if found:
+                    problems = problems or [f"packet with TID {tag} (expected TID {expected[0].tid}): "] + found
+                    continue
+                survivors.append(world)
+            if not survivors:
+                self._fail(problems[0] + "; ".join(problems[1:]))
+            self.keep(survivors)
             self.packets_matched += 1
 
     def check_record(self, cpl0, cpl1):
         tag = cpl0 & 0xFF
         result = (cpl0 >> 8) & 0x7
-        if tag in self.decode_aborts:
-            self.resolve_abort(tag, (cpl0 >> 12) & 0x1F if result == ABORTED else None)
-        assert self.run_model_through(tag)
-        completion = self.model.claim(tag)
-        if completion is None:
-            self._fail(f"unexpected status record {describe_status(cpl0, cpl1)}")
-        want0, want1 = completion.words
+        self.expire()
+        survivors = []
+        expected = None
+        readings = {}
+        for world in self.worlds:
+            self.resolve(world, tag, (cpl0 >> 12) & 0x1F if result == ABORTED else None)
+            if not self.run_for_record(world, tag):
+                continue
+            completion = world.model.claim(tag)
+            if completion is None:
+                continue
+            if completion.words == (cpl0, cpl1):
+                survivors.append(world)
+            elif expected is None:
+                expected = completion.words
+            readings.setdefault(completion.words, world.label)
+        if not survivors and len(readings) > 1:
+            self.log.error(
+                "readings of the model for tag %d: %s",
+                tag,
+                "; ".join(f"{label}: {describe_status(*words)}" for words, label in readings.items()),
+            )
+
         job = next((job for job in reversed(self.pushed) if job.tag == tag), None)
         name = describe(job) if job else f"tag {tag}"
-        if (cpl0, cpl1) != (want0, want1):
-            self._fail(f"status of {name}: expected {describe_status(want0, want1)}, seen {describe_status(cpl0, cpl1)}")
+        if expected is None and not survivors:
+            self._fail(f"unexpected status record {describe_status(cpl0, cpl1)}")
+        if not survivors:
+            self._fail(f"status of {name}: expected {describe_status(*expected)}, seen {describe_status(cpl0, cpl1)}")
+        self.keep(survivors)
+        if self.open_abort is not None and self.open_abort[0] == tag:
+            self.landings.append(sorted({world.label for world in self.worlds}))
+            self.log.info("abort of tag %d explained by: %s", tag, "; ".join(self.landings[-1]))
+            self.open_abort = None
         self.records.append(Status.from_words(cpl0, cpl1))
         self.match_packets()
         return self.records[-1]
@@ -355,8 +539,10 @@ class PeriphBench(Bench):
         return pack_beats(np.asarray(llrs, dtype=np.int64), job.tag)
 
     async def push(self, job, refused=False):
-        accepted = self.model.push(job)
-        assert accepted != refused, f"model {'accepted' if accepted else 'refused'} the push of {describe(job)}"
+        accepted = self.each(lambda model: model.push(job))
+        assert all(answer != refused for answer in accepted), (
+            f"model {'accepted' if refused else 'refused'} the push of {describe(job)}"
+        )
         await self.push_descriptor(job, error=refused)
         if not refused:
             self.pushed.append(job)
@@ -367,29 +553,58 @@ class PeriphBench(Bench):
         return job
 
     async def abort(self, tag, decoding=False):
-        await self.write(Reg.ABORT, tag)
+        # one abort is followed at a time, so the earlier one must be explained by a record first
+        await self.wait_abort()
+        states = self.states_of(tag)
         if decoding:
-            self.decode_aborts.add(tag)
-        else:
-            self.model.abort(tag)
+            assert states <= {"loaded", None}, f"tag {tag} is {states} in the model, not loaded or ended"
+        await self.write(Reg.ABORT, tag)
+        self.branch_abort(tag & 0xFF)
+        return states
+
+    def states_of(self, tag):
+        return {world.model.state_of(tag) for world in self.worlds}
+
+    async def wait_state(self, tag, states, cycles=20000):
+        for _ in range(cycles // 4):
+            if self.states_of(tag) <= set(states):
+                return
+            await ClockCycles(self.dut.clk_i, 4)
+        raise AssertionError(f"tag {tag} is {self.states_of(tag)} in the model after {cycles} cycles, not {states}")
+
+    async def wait_abort(self, cycles=ABORT_RESOLVE_CYCLES):
+        for _ in range(cycles // 16):
+            self.expire()
+            if self.open_abort is None:
+                return
+            if not self.auto_pop and (await self.read(Reg.STATUS) >> 5) & 0x1F:
+                await self.pop_record()
+                continue
+            await ClockCycles(self.dut.clk_i, 16)
+        raise AssertionError(f"abort of tag {self.open_abort[0]} not resolved by a record within {cycles} cycles")
 
     async def release(self, tag):
         await self.write(Reg.TAG_RELEASE, tag)
-        self.model.release(tag)
+        self.each(lambda model: model.release(tag))
 
     def model_table(self, sel, pi):
         # table state is set directly because a job may lock the table in the model
         entries = np.asarray(pi, dtype=np.int64) & 0xFFFF
         valid = bool(np.all(entries < len(entries))) and len(np.unique(entries)) == len(entries)
-        self.model.tables[sel] = _Table(valid=valid, error=not valid, length=len(entries), pi=entries.copy())
-        self.model.irq_table_done = True
+        table = _Table(valid=valid, error=not valid, length=len(entries), pi=entries.copy())
+
+        def update(model):
+            model.tables[sel] = table
+            model.irq_table_done = True
+
+        self.each(update)
         if valid:
             self.tables[sel] = entries.copy()
         else:
             self.tables.pop(sel, None)
 
     def model_table_open(self, sel):
-        self.model.tables[sel] = _Table()
+        self.each(lambda model: model.tables.__setitem__(sel, _Table()))
         self.tables.pop(sel, None)
 
     async def open_table(self, sel, length):
@@ -427,15 +642,25 @@ class PeriphBench(Bench):
     # register checks against the model
 
     async def check_stray(self):
-        await self.expect_reg(Reg.STRAY_COUNT, self.model.stray_count)
-        irq = await self.read(Reg.IRQ_STATUS)
-        assert bool(irq & IRQ_STRAY) == self.model.irq_stray, f"IRQ_STATUS {irq:#x}, model STRAY {self.model.irq_stray}"
+        count = await self.read(Reg.STRAY_COUNT)
+        stray = bool(await self.read(Reg.IRQ_STATUS) & IRQ_STRAY)
+        self.expire()
+        survivors = [world for world in self.worlds if (world.model.stray_count, world.model.irq_stray) == (count, stray)]
+        assert survivors, (
+            f"STRAY_COUNT {count} and STRAY {int(stray)}, model expects "
+            f"{sorted({(world.model.stray_count, int(world.model.irq_stray)) for world in self.worlds})}"
+        )
+        self.keep(survivors)
 
     async def clear_stray(self):
         await self.write(Reg.STRAY_COUNT, 0)
         await self.write(Reg.IRQ_STATUS, IRQ_STRAY)
-        self.model.stray_count = 0
-        self.model.irq_stray = False
+
+        def clear(model):
+            model.stray_count = 0
+            model.irq_stray = False
+
+        self.each(clear)
 
     # completion
 
@@ -445,11 +670,23 @@ class PeriphBench(Bench):
 
     async def settle(self, cycles=None):
         cycles = self.budget() if cycles is None else cycles
-        assert not self.decode_aborts, f"aborts of tags {sorted(self.decode_aborts)} never resolved"
-        self.model.run()
-        expected_packets = sum(1 for packet in self.model.expected_packets if packet)
+        await self.wait_abort(cycles)
+        unresolved = {world.decode_abort for world in self.worlds} - {None}
+        assert not unresolved, f"aborts of tags {sorted(unresolved)} never resolved"
         waited = 0
-        while len(self.records) < len(self.model.expected_status) or self.packets_matched < expected_packets:
+        while True:
+            # beats still on their way reach the model only when the block takes them
+            self.each(lambda model: model.run())
+            expected_packets = min(sum(1 for packet in world.model.expected_packets if packet) for world in self.worlds)
+            input_done = not self.input_queue and self.presented is None
+            model_done = all(world.model.loading is None and not world.model.queue for world in self.worlds)
+            if (
+                input_done
+                and model_done
+                and len(self.records) >= len(self.model.expected_status)
+                and self.packets_matched >= expected_packets
+            ):
+                break
             if waited >= cycles:
                 status = await self.read(Reg.STATUS)
                 raise AssertionError(
@@ -469,6 +706,15 @@ class PeriphBench(Bench):
         await self.settle()
         await ClockCycles(self.dut.clk_i, quiet_cycles)
         assert not self.errors, self.errors[0]
+        complete = [
+            world
+            for world in self.worlds
+            if sum(1 for packet in world.model.expected_packets if packet) == self.packets_matched
+        ]
+        assert complete, f"{self.packets_matched} packets seen, fewer than the model expects"
+        self.keep(complete)
+        if len(self.worlds) > 1:
+            await self.check_stray()
         assert self.model.unclaimed_count() == 0, f"{self.model.unclaimed_count()} expected records never seen"
         assert not self.received and not self.partial, "output beats left over after the last packet"
         await self.expect_reg(Reg.STATUS, 0)
@@ -493,6 +739,7 @@ class PeriphBench(Bench):
                     assert int(getattr(dut, name).value) == 0, f"{name} is high during reset"
 
             self.model.reset()
+            self.model = self.model
             self.clear_books()
             if before_release is not None:
                 before_release()
