@@ -103,10 +103,11 @@ formal:
 	  TMPDIR=/tmp sby -f -j 4 --prefix $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
 	done
 
-# synthesis and slow-corner timing on asap7 through the stock OpenROAD flow
-SYNTH_DESIGN ?= atd_top
+# synthesis and slow-corner timing on asap7 through the stock OpenROAD flow, of the design
+# that ATD_CONFIG in syn/config.mk names unless SYNTH_DESIGN picks another module
+SYNTH_DESIGN ?=
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(BUILD)/synth DESIGN_NAME=$(SYNTH_DESIGN)
+  WORK_HOME=$(CURDIR)/$(BUILD)/synth $(if $(SYNTH_DESIGN),DESIGN_NAME=$(SYNTH_DESIGN))
 
 .PHONY: synth
 synth:
@@ -114,6 +115,28 @@ synth:
 	TMPDIR=/tmp $(ORFS) synth
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing \
 	  OPENROAD_EXE=$$(command -v sta)
+
+# layout of the reduced builds through the whole flow, each checked by its reports, then the
+# gate-level test of the reduced top's netlist, started from x in Icarus
+PNR_CONFIGS ?= layout engine
+PNR_CORES ?= 4
+PNR_HOME := $(BUILD)/pnr
+PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(PNR_HOME) NUM_CORES=$(PNR_CORES)
+pnr_design = $(if $(filter engine%,$(1)),atd_siso,atd_top)
+
+.PHONY: pnr gate
+pnr: $(addprefix pnr-,$(PNR_CONFIGS)) gate
+
+pnr-%:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
+	TMPDIR=/tmp $(PNR) ATD_CONFIG=$*
+	python3 syn/pnr_report.py --work $(PNR_HOME) --design $(call pnr_design,$*) --config $*
+
+gate:
+	TMPDIR=/tmp $(PNR) ATD_CONFIG=layout synth
+	python3 syn/gate_test.py --netlist $(PNR_HOME)/results/asap7/atd_top/layout/1_2_yosys.v \
+	  --config layout
 
 clean:
 	rm -rf $(BUILD)

@@ -1,19 +1,29 @@
 ATD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME ?= atd_top
 
 # full: the largest build, for synthesis and timing
-# layout: two engines and 2,048-step blocks, small enough for place and route
+# layout: the smallest top with every unit, for place and route
+# engine: one engine at its defaults, for place and route
+# engine-w16-l5: a small engine for trying out the flow
 ATD_CONFIG ?= full
 export FLOW_VARIANT = $(ATD_CONFIG)
 ifeq ($(ATD_CONFIG),full)
+ATD_DESIGN := atd_top
 ATD_PARAMS := NUM_ENGINES 8 WINDOW_LEN 32 LLR_WIDTH 8 MAX_BLOCK_LEN 16384
 else ifeq ($(ATD_CONFIG),layout)
-ATD_PARAMS := NUM_ENGINES 2 WINDOW_LEN 32 LLR_WIDTH 8 MAX_BLOCK_LEN 2048
+ATD_DESIGN := atd_top
+ATD_PARAMS := NUM_ENGINES 2 WINDOW_LEN 16 LLR_WIDTH 5 MAX_BLOCK_LEN 64
+else ifeq ($(ATD_CONFIG),engine)
+ATD_DESIGN := atd_siso
+ATD_PARAMS :=
+else ifeq ($(ATD_CONFIG),engine-w16-l5)
+ATD_DESIGN := atd_siso
+ATD_PARAMS := WindowLen 16 LlrWidth 5
 else
-$(error ATD_CONFIG must be full or layout)
+$(error ATD_CONFIG must be full, layout, engine or engine-w16-l5)
 endif
+export DESIGN_NAME ?= $(ATD_DESIGN)
 
 # sources from the project file list
 ATD_FILELIST := $(shell sed -e 's://.*::' $(ATD_ROOT)/rtl/atd.f)
@@ -21,7 +31,7 @@ ATD_INCDIRS := $(subst +, ,$(patsubst +incdir+%,%,$(filter +incdir+%,$(ATD_FILEL
 export VERILOG_FILES = $(addprefix $(ATD_ROOT)/,$(filter-out +%,$(ATD_FILELIST)))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(ATD_ROOT)/,$(ATD_INCDIRS))
 export VERILOG_DEFINES = -D ATD_ASAP7_MACROS -D SYNTHESIS
-ifeq ($(DESIGN_NAME),atd_top)
+ifeq ($(DESIGN_NAME),$(ATD_DESIGN))
 export VERILOG_TOP_PARAMS = $(ATD_PARAMS)
 endif
 export SDC_FILE = $(ATD_ROOT)/syn/constraint.sdc
@@ -48,3 +58,8 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# place and route
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 20

@@ -1,0 +1,83 @@
+import argparse
+import json
+import os
+import re
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[1]
+MACROS = REPO / "rtl" / "wrap" / "asap7"
+
+
+def fail(message):
+    print(f"gate_test: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def config_params(config):
+    text = (REPO / "syn" / "config.mk").read_text()
+    block = re.search(rf"ATD_CONFIG\),{re.escape(config)}\)\nATD_DESIGN := atd_top\nATD_PARAMS := (.+)\n", text)
+    if not block:
+        fail(f"no atd_top parameter line for ATD_CONFIG={config} in syn/config.mk")
+    words = block.group(1).split()
+    return {name: int(value) for name, value in zip(words[::2], words[1::2])}
+
+
+def cell_models():
+    if "FLOW_HOME" not in os.environ:
+        fail("FLOW_HOME is not set")
+    folder = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(folder.glob("*RVT*.v"))
+    if not models or not (folder / "empty.v").is_file():
+        fail(f"no RVT cell models or empty.v in {folder}")
+    return [*models, folder / "empty.v"]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist", required=True, type=Path)
+    parser.add_argument("--config", required=True)
+    args = parser.parse_args()
+
+    netlist = args.netlist.resolve()
+    if not netlist.is_file():
+        fail(f"{netlist} not found")
+
+    # the run must start from x, so the netlist may not preset any state
+    if re.search(r"^\s*initial\b", netlist.read_text(), re.MULTILINE):
+        fail(f"{netlist} has an initial statement")
+    macros = sorted(MACROS.glob("*.v"))
+    if not macros:
+        fail(f"no macro models in {MACROS}")
+
+    params = config_params(args.config)
+    build_dir = REPO / "build" / "gate" / args.config
+    sys.path.insert(0, str(REPO))
+
+    runner = get_runner("icarus")
+    runner.build(
+        sources=[netlist, *cell_models(), *macros],
+        hdl_toplevel="atd_top",
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        always=True,
+    )
+    results = runner.test(
+        test_module="dv.tests.gate.gate_top",
+        hdl_toplevel="atd_top",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        seed=os.environ.get("COCOTB_RANDOM_SEED", "1"),
+        extra_env={"ATD_PARAMETERS": json.dumps(params)},
+    )
+
+    total, failed = get_results(results)
+    if total == 0 or failed:
+        fail(f"{failed} of {total} gate-level tests failed, see {build_dir}")
+    print(f"gate_test: {total} gate-level test passed on {netlist.name} ({params})")
+
+
+if __name__ == "__main__":
+    main()
