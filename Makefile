@@ -123,7 +123,6 @@ PNR_CORES ?= 4
 PNR_HOME := $(BUILD)/pnr
 PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_HOME) NUM_CORES=$(PNR_CORES)
-pnr_design = $(if $(filter engine%,$(1)),atd_siso,atd_top)
 
 .PHONY: pnr gate
 pnr: $(addprefix pnr-,$(PNR_CONFIGS)) gate
@@ -131,7 +130,7 @@ pnr: $(addprefix pnr-,$(PNR_CONFIGS)) gate
 pnr-%:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
 	TMPDIR=/tmp $(PNR) ATD_CONFIG=$*
-	python3 syn/pnr_report.py --work $(PNR_HOME) --design $(call pnr_design,$*) --config $*
+	$(PNR) ATD_CONFIG=$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 
 gate:
 	TMPDIR=/tmp $(PNR) ATD_CONFIG=layout synth

@@ -23,8 +23,8 @@ async def gate_decode(dut):
     start_soon(watch_controls(tb))
     tb.start_collectors()
 
-    # one terminated soft-output job and one unterminated hard-output job, both engines busy
+    # one short soft-output job, both engines busy, because icarus runs the netlist at about one
+    # cycle a second
     await tb.load_random_table(0, BLOCK_LEN)
-    await tb.run_job(2.0, BLOCK_LEN, terminated=True, soft_en=True, stab_en=True)
-    await tb.run_job(1.5, BLOCK_LEN, terminated=False, iter_cap=3)
-    await tb.finish(quiet_cycles=100)
+    await tb.run_job(2.0, BLOCK_LEN, iter_cap=1, soft_en=True)
+    await tb.finish(quiet_cycles=50)
