@@ -5,7 +5,6 @@ export PLATFORM = asap7
 # full: the largest build, for synthesis and timing
 # layout: the smallest top with every unit, for place and route
 # engine: one engine at its defaults, for place and route
-# engine-w16-l5: a small engine for trying out the flow
 ATD_CONFIG ?= full
 export FLOW_VARIANT = $(ATD_CONFIG)
 ifeq ($(ATD_CONFIG),full)
@@ -17,11 +16,8 @@ ATD_PARAMS := NUM_ENGINES 2 WINDOW_LEN 16 LLR_WIDTH 5 MAX_BLOCK_LEN 64
 else ifeq ($(ATD_CONFIG),engine)
 ATD_DESIGN := atd_siso
 ATD_PARAMS :=
-else ifeq ($(ATD_CONFIG),engine-w16-l5)
-ATD_DESIGN := atd_siso
-ATD_PARAMS := WindowLen 16 LlrWidth 5
 else
-$(error ATD_CONFIG must be full, layout, engine or engine-w16-l5)
+$(error ATD_CONFIG must be full, layout or engine)
 endif
 export DESIGN_NAME ?= $(ATD_DESIGN)
 
