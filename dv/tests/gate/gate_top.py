@@ -19,8 +19,10 @@ async def watch_controls(tb):
 
 @cocotb.test()
 async def gate_decode(dut):
-    tb = await Bench.create(dut, "gate_decode", collect=False)
+    # the bench holds reset from time zero, so the outputs are checked from the first cycle
+    tb = Bench(dut, "gate_decode")
     start_soon(watch_controls(tb))
+    await tb.reset()
     tb.start_collectors()
 
     # one short soft-output job, both engines busy, because icarus runs the netlist at about one
