@@ -181,7 +181,7 @@ max*
 ~~~~
 
 ``maxstar(p, q)``: d = wrap(p - q); m = p if d >= 0, else q; the result is
-wrap(m + corr(min(|d|, 15))). For the log-MAP algorithm corr is the table
+wrap(m + corr(min(\|d\|, 15))). For the log-MAP algorithm corr is the table
 below, round(4 * ln(1 + exp(-d/4))). For max-log corr is 0. The algorithm is a
 field of each job. ``maxstar`` is symmetric in its operands whenever
 \|wrap(p - q)\| < 8192, which the spread bound below guarantees.
@@ -429,7 +429,9 @@ A write of a tag to ABORT aborts the unfinished job with that tag:
   packet, and completes with result aborted and the number of halves completed
   before the abort. An abort written in the last three cycles of a half may
   find that half completed, and if it was a D1 half that stops the job, the job
-  is not affected;
+  is not affected. The same holds for a D1 half whose CRC check is still
+  running when the abort cuts the D2 after it. When that check passes, the job
+  completes as converged at that D1 with its packet;
 * a job whose last half has ended is not affected. Its packet and status
   complete normally.
 
@@ -457,8 +459,10 @@ CPL1      31:16   erased_count       erased received and filled LLRs
 ========= ======= ================== =====================================================
 
 A job with a configuration or table error, or aborted while queued, reports 0
-halves and counts of 0. A job aborted while loading or loaded reports 0 halves
-and the counts of the LLRs it took.
+halves and counts of 0. A job aborted while loading, or loaded before its first
+half, reports 0 halves and the counts of the LLRs it took. A job aborted while
+decoding reports the halves it completed and the counts and length_error of its
+packet.
 
 Registers
 ---------

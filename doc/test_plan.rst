@@ -4,9 +4,9 @@ Athos-TDEC top-level test plan
 The top-level tests drive ``atd_top`` through its APB4 port and both
 AXI4-Stream ports and compare every output beat and every status record with
 the reference model in ``dv/model``. They run in cocotb on Verilator with
-assertions enabled and a random initial state. Each pytest function in
-``dv/tests/top`` builds the block once, in its own folder under ``build/top``,
-and runs the cocotb tests of its module on that build.
+assertions enabled and a random initial state. Every module of one parameter
+set runs on one build of ``atd_top`` under ``build/top-shared``, and each
+module runs its cocotb tests in its own folder.
 
 Testbench
 ---------
@@ -99,10 +99,16 @@ Errors, abort, framing and reset
 These tests drive the input stream beat by beat, so a packet can lose its TLAST,
 end early, run long or be interleaved with stray beats. Status records are
 matched to the model by tag, because an abort completes a job ahead of the jobs
-pushed before it. The model decodes a job only when its record or packet is
-checked, so a job aborted while decoding is completed in the model with the
-number of halves its record reports. The model then checks that this number is
-below the halves the job would have run. Every test also checks STRAY_COUNT and
+pushed before it. The model takes each beat when the block accepts it and
+holds at most two loaded jobs, as the two channel buffers do, so a test sends
+beats and aborts whenever it likes. The ports do not show the cycle in which an
+abort takes effect, so the testbench keeps every reading of the model that the
+ports have not ruled out (the abort landing up to three beats or 24 cycles
+before or after the write to ABORT, with up to two earlier jobs already ended)
+and drops a reading once a record, a packet or a STRAY_COUNT read contradicts
+it. A job aborted while decoding is completed in the model with the number of
+halves its record reports, and the model checks that this number is below the
+halves the job would have run. Every test also checks STRAY_COUNT and
 the STRAY cause against the model. Each cocotb test has a watchdog on simulated
 time and ends with clean jobs that must decode bit-exact.
 
@@ -114,62 +120,73 @@ for it, and each module runs in its own folder under ``build/top-periph`` or
 ``build/top-multi``.
 
 Where the interface leaves an outcome to timing, only what it fixes is checked.
-Two aborts are aimed at half 4 (D1) and half 7 (D2) of a 31-half job. The test
+Three aborts are aimed at half 4 (D1), half 7 (D2) and half 0 of a 31-half job. The test
 requires an aborted record without a packet and the next job intact, and it
 logs the half that was reached.
 
-================================================================ ============================================== ===========
-Feature or rule                                                  Test                                           Status
-================================================================ ============================================== ===========
-Packet cut short without TLAST and ended by the next first beat  ``framing: short_packet``                      pass
-Full packet without TLAST, then the next packet or stray beats   ``framing: missing_tlast``                     pass
+================================================================ ================================================ ===========
+Feature or rule                                                  Test                                             Status
+================================================================ ================================================ ===========
+Packet cut short without TLAST and ended by the next first beat  ``framing: short_packet``                        pass
+Full packet without TLAST, then the next packet or stray beats   ``framing: missing_tlast``                       pass
 up to a TLAST
-Lost packet of the first of three queued jobs                    ``framing: lost_packet``                       pass
-Duplicated packet discarded as strays                            ``framing: duplicated_packet``                 pass
-Stray beats of other TIDs between and inside packets             ``framing: stray_beats``                       pass
-Early TLAST, rest of the packet discarded                        ``framing: early_tlast``                       pass
-Beats past the last LLR, ended by TLAST or by a first beat       ``framing: long_packet``                       pass
-STRAY_COUNT, STRAY sticky and W1C, first beat held while no      ``framing: stray_count_and_irq``               pass
+Lost packet of the first of three queued jobs                    ``framing: lost_packet``                         pass
+Duplicated packet discarded as strays                            ``framing: duplicated_packet``                   pass
+Stray beats of other TIDs between and inside packets             ``framing: stray_beats``                         pass
+Early TLAST, rest of the packet discarded                        ``framing: early_tlast``                         pass
+Beats past the last LLR, ended by TLAST or by a first beat       ``framing: long_packet``                         pass
+STRAY_COUNT, STRAY sticky and W1C, first beat held while no      ``framing: stray_count_and_irq``                 pass
 job is queued
-Abort of a queued job, tag reserved until its late packet ends   ``abort: abort_queued``                        pass
-Abort while loading, counts of the LLRs taken, rest discarded    ``abort: abort_loading``                       pass
-Abort of a loaded job waiting behind a decoding job              ``abort: abort_loaded``                        pass
-Abort of a decoding job in a D1, in a D2 and in half 0           ``abort: abort_decoding``                      pass
-Abort after the last half while the packet is stalled            ``abort: abort_draining``                      pass
-Abort of unknown tags and of a job taken with an error           ``abort: abort_without_effect``                pass
-Push refused for a tag in use or reserved, TAG_RELEASE, late     ``abort: tag_reuse``                           pass
+Abort of a queued job, tag reserved until its late packet ends   ``abort: abort_queued``                          pass
+Abort while loading, counts of the LLRs taken, rest discarded    ``abort: abort_loading``                         pass
+Abort of a loaded job waiting behind a decoding job              ``abort: abort_loaded``                          pass
+Abort of a decoding job in a D1, in a D2 and in half 0           ``abort: abort_decoding``                        pass
+Abort after the last half while the packet is stalled            ``abort: abort_draining``                        pass
+Abort of unknown tags and of a job taken with an error           ``abort: abort_without_effect``                  pass
+Push refused for a tag in use or reserved, TAG_RELEASE, late     ``abort: tag_reuse``                             pass
 packet not taken by the job that reuses the tag
-Every configuration error between good jobs, legal corner        ``errors: configuration_errors``               pass
+Abort of a job waiting for a channel buffer, its held packet     ``abort: abort_waiting_for_buffer``              pass
+discarded by the next job
+Aborts at random points, reaching queued, loading, waiting and   ``abort: random_aborts``                         pass
+loaded jobs, a D1, a D2 and the end of the last half
+Every configuration error between good jobs, legal corner        ``errors: configuration_errors``                 pass
 values, failed tags reserved until released
-Table never loaded, wrong length, loading, out-of-range and      ``errors: table_errors``                       pass
+Table never loaded, wrong length, loading, out-of-range and      ``errors: table_errors``                         pass
 repeated entries
-TBL_OPEN refused on locked tables, reload of the idle table      ``errors: table_lock``                         pass
-Load abandoned by opening the other table, TBL_DATA refused      ``errors: table_load_abandoned``               pass
+TBL_OPEN refused on locked tables, reload of the idle table      ``errors: table_lock``                           pass
+Load abandoned by opening the other table, TBL_DATA refused      ``errors: table_load_abandoned``                 pass
 with no load open and past the last entry
-Descriptor queue full refuses PUSH, STATUS queued count          ``queues: descriptor_queue_full``              pass
-Completion queue full holds completions back without loss, an    ``cpl_queue: completion_queue_full``           pass
+Descriptor queue full refuses PUSH, STATUS queued count          ``queues: descriptor_queue_full``                pass
+Completion queue full holds completions back without loss, an    ``cpl_queue: completion_queue_full``             pass
 aborted queued job keeps its place in STATUS
-IRQ causes against every enable combination, CPL level, STRAY    ``queues: irq_causes``                         pass
+IRQ causes against every enable combination, CPL level, STRAY    ``queues: irq_causes``                           pass
 and TBL_DONE sticky W1C
-Every status field set by a real job                             ``queues: status_fields``                      pass
-Register offsets, CONFIG, descriptor and table fields packed     ``header: header_offsets``                     pass
+Every status field set by a real job                             ``queues: status_fields``                        pass
+Register offsets, CONFIG, descriptor and table fields packed     ``header: header_offsets``                       pass
 with the ``sw/atd_regs.h`` shifts
-Result codes and CPL fields from real completions, ABORT and     ``header: header_results``                     pass
+Result codes and CPL fields from real completions, ABORT and     ``header: header_results``                       pass
 TAG_RELEASE tag masks
-Queue depths and STATUS fields of the header                     ``header: header_queue_depths``                pass
-CRC stop at degrees 8, 16, 24 and 32, with and without the       ``crc: crc_stop``                              pass
+Queue depths and STATUS fields of the header                     ``header: header_queue_depths``                  pass
+CRC stop at degrees 8, 16, 24 and 32, with and without the       ``crc: crc_stop``                                pass
 stability stop, a wrong CRC, stability alone
-All-erased blocks end at the cap with every stop rule            ``crc: all_erased``                            pass
-K of 6144 with CRC followed by four CRC jobs of K = 40           ``crc: long_then_short``                       pass
-Contradictory LLRs at saturation with a rescale of +3            ``crc: contradictory_llrs``                    pass
-Reset with no traffic                                            ``reset: reset_idle``                          pass
-Reset during an input packet, tail of the packet discarded       ``reset: reset_during_input``                  pass
-Reset during a stalled output packet                             ``reset: reset_during_output``                 pass
-Reset during a table load                                        ``reset: reset_during_table_load``             pass
-Abort and reset under traffic while a table loads                ``reset: abort_and_reset_while_table_loads``   pass
-Reset during decoding, no record or beat of the old jobs         ``reset: reset_during_decoding``               pass
-APB access, input beats and output ready at reset release        ``reset_release: first_cycle_after_reset``     pass
-================================================================ ============================================== ===========
+All-erased blocks end at the cap with every stop rule            ``crc: all_erased``                              pass
+K of 6144 with CRC followed by four CRC jobs of K = 40           ``crc: long_then_short``                         pass
+Contradictory LLRs at saturation with a rescale of +3            ``crc: contradictory_llrs``                      pass
+Only check of a cap-1 K = 16,384 job ends after the hand-over    ``crc_final: capped_check_after_stop``           pass
+Final check of a long job ends under the next job, whose own     ``crc_final: delayed_check_passes_at_start``     pass
+passing check waits and ends it at start
+Passing check in the cycle of the following D2 barrier           ``crc_final: delayed_check_passes_at_barrier``   pass
+Check ends while a full completion queue holds the hand-over     ``crc_final: check_ends_before_handover``        pass
+Abort cuts the D2 while the check of the D1 before it runs, the  ``crc_final: aborted_check_after_handover``      pass
+passing check turns the job converged
+Reset with no traffic                                            ``reset: reset_idle``                            pass
+Reset during an input packet, tail of the packet discarded       ``reset: reset_during_input``                    pass
+Reset during a stalled output packet                             ``reset: reset_during_output``                   pass
+Reset during a table load                                        ``reset: reset_during_table_load``               pass
+Abort and reset under traffic while a table loads                ``reset: abort_and_reset_while_table_loads``     pass
+Reset during decoding, no record or beat of the old jobs         ``reset: reset_during_decoding``                 pass
+APB access, input beats and output ready at reset release        ``reset_release: first_cycle_after_reset``       pass
+================================================================ ================================================ ===========
 
 The completion queue test found that STATUS stopped counting an aborted queued
 job whose record waits, which is fixed. The reset release test now allows the

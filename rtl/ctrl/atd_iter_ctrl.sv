@@ -610,6 +610,14 @@ module atd_iter_ctrl
   `ATD_COVER(FinalCheckInTail, done_to_tail, clk_i, rst_ni)
   `ATD_COVER(FinalCheckWhileIdle, done_to_tail && state_q == StIdle, clk_i, rst_ni)
   `ATD_COVER(FinalCheckUnderNextJob, done_to_tail && state_q != StIdle, clk_i, rst_ni)
+  `ATD_COVER(
+      FinalCheckConvertsAbort,
+      tail_valid_q && !tail_wait_q && !tail_resolved_q && tail_conv && tail_status_q.word0.result == ResAborted,
+      clk_i, rst_ni)
+  `ATD_COVER(
+      FinalCheckConvertsCap,
+      tail_valid_q && !tail_wait_q && !tail_resolved_q && tail_conv && tail_status_q.word0.result == ResCapReached,
+      clk_i, rst_ni)
   `ATD_COVER(CrcPassAtStart, state_q == StStart && crc_converged, clk_i, rst_ni)
   `ATD_COVER(CheckEndsBeforeHandover, done_to_head && state_q == StFinish, clk_i, rst_ni)
   `ATD_COVER(CrcPassAtBarrier, state_q == StRun && crc_converged && armed && barrier_q, clk_i,

@@ -7,7 +7,6 @@ import sys
 import zlib
 from dataclasses import dataclass, field
 from pathlib import Path
-from unittest import mock
 
 import numpy as np
 from cocotb import start_soon
@@ -73,10 +72,11 @@ IRQ_TBL_DONE = 1 << 2
 
 
 def run_top(test_file, parameters):
-    # the shared runner has no build root argument, so its module constant is
-    # redirected to keep every top-level build under build/top
-    with mock.patch.object(runner, "BUILD", runner.BUILD / "top"):
-        runner.run_cocotb(test_file, toplevel="atd_top", parameters=parameters)
+    # every module runs on the one build of its parameter set, imported here because
+    # tb_multi imports this module
+    from dv.tests.top.tb_multi import run_shared
+
+    run_shared(test_file, parameters, "top")
 
 
 def build_id(parameters):

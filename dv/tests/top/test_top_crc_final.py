@@ -189,6 +189,30 @@ async def check_ends_before_handover(dut):
     assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
 
 
+@cocotb.test()
+async def aborted_check_after_handover(dut):
+    tb = await PeriphBench.create(dut, "aborted_check_after_handover")
+    watch = CheckWatch(tb)
+    start_soon(watch.run())
+    await tb.load_random(0, LONG, fast=True)
+
+    # the abort cuts the D2 after the first writing D1 while that D1's check still runs, so
+    # the job reaches the tail as aborted and the passing check turns it into converged
+    job = tb.new_job(LONG, iter_cap=4, **CRC)
+    await tb.submit_job(job, CLEAN_DB, u=crc_message(tb, job, "aborted")[0])
+    while not any(event[3] == 2 for event in watch.of("check")):
+        await RisingEdge(dut.clk_i)
+    await ClockCycles(dut.clk_i, 50)
+    await tb.abort(job.tag, decoding=True)
+    record = await tb.wait_record(job.tag)
+    await tb.finish()
+
+    done = watch.of("tail_done")
+    assert len(done) == 1, f"final check results {done}, expected one in the tail"
+    assert not watch.of("converged"), "the check of the cut job was taken by the head"
+    assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
+
+
 # the cases are timed for one engine, so the sweep builds do not run this file
 @pytest.mark.parametrize("parameters", [{"NUM_ENGINES": 1}], ids=build_id)
 def test_top_crc_final(parameters):
