@@ -126,7 +126,8 @@ Findings
        check has finished, and a job's CRC matrices are built only after the
        previous job's final check. An assertion in the iteration controller
        covers the first rule.
-     - ``test_top_crc`` (long_then_short)
+     - ``test_top_crc`` (long_then_short), ``test_top_crc_final``
+       (delayed_check_passes_at_start, delayed_check_passes_at_barrier)
    * - S3
      - A full-length packet arrives without TLAST. Its excess-beat discard
        ran to the next TLAST and swallowed the next job's intact packet.
