@@ -5,7 +5,9 @@ The plan of the block was reviewed before design work by reviewers who had no
 part in it. Each finding below is a case that failed on the plan, with the fix
 that the design now carries and the test or run that covers it. A later review
 of the plan added the cases S1 to S5. Where the covering test does not exist
-yet, the row says so.
+yet, the row says so. A review of the hold registers that give the extrinsic
+memory networks a registered ready added T1 to T3. No case failed there, so
+these rows record the cases most at risk and what covers them.
 
 Findings
 --------
@@ -149,3 +151,37 @@ Findings
      - Abort has no effect once the job's last half has ended, so its packet
        and status complete normally.
      - ``test_top_abort`` (abort_draining)
+   * - T1
+     - At eight engines a read that finds its queue full is held while every
+       other engine reads the same bank and the response entries of its
+       engine in that bank are taken. Ready must rise within P cycles and the
+       read must be answered within 75 cycles, but the read network has no
+       check of the first bound, and the second is proved at two engines
+       only.
+     - none
+     - None needed. The longest read took 44 cycles of 75 and ready stayed
+       low for at most 7 cycles of 8 at eight engines. At two engines the
+       figures were 14 cycles of 21 and 2 cycles of 2.
+     - ``test_atd_xmem_review`` (held_offer_and_read_latency,
+       held_read_waits_on_credit, biased_bank_streams) and the
+       ``ReadWithinBound`` proof at two engines
+   * - T2
+     - An abort arrives in the cycle in which the queue of a held request
+       frees, so the held entry is pushed and cleared in the same cycle.
+     - none
+     - None needed. The queue drops a push made with its clear and the hold
+       flag is cleared by the abort, so the next cycle finds the network idle,
+       with no response and no bank access.
+     - ``FlushEmpties`` proved for both networks at two engines, and
+       ``test_atd_xmem`` (abort_flush, ready_ignores_address)
+   * - T3
+     - A request accepted into the hold register stretches the worst write
+       latency from P ReqDepth + 1 to P (ReqDepth + 1) + 1 cycles, which
+       could add to the drain of every half in the completion bound.
+     - none
+     - None needed. A held request enters its queue in the cycle in which the
+       old ready would first have accepted it, so every queue push, bank
+       access and response comes no later than before. Throughput and the
+       completion bound are unchanged.
+     - ``test_atd_xmem`` (random_permutation, window_hotspot, half_hotspot)
+       and ``test_top_bound`` (completion_within_bound)
