@@ -179,9 +179,11 @@ Findings
        latency from P ReqDepth + 1 to P (ReqDepth + 1) + 1 cycles, which
        could add to the drain of every half in the completion bound.
      - none
-     - None needed. A held request enters its queue in the cycle in which the
-       old ready would first have accepted it, so every queue push, bank
-       access and response comes no later than before. Throughput and the
-       completion bound are unchanged.
+     - None needed. When an engine offers its next request in the cycle
+       after each handshake, a held request enters its queue in the cycle in
+       which the combinational ready would have accepted it, and the next
+       request enters no earlier than before. The bank schedule is therefore
+       unchanged. At eight engines ``test_atd_xmem`` took the same number of
+       cycles in every half with and without the hold registers.
      - ``test_atd_xmem`` (random_permutation, window_hotspot, half_hotspot)
        and ``test_top_bound`` (completion_within_bound)
