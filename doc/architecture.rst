@@ -223,8 +223,12 @@ Path                        Unloaded      Bound                             P = 
 read, accepted to response  t + 5         t + P (ReqDepth + RspDepthOwn     21    75
                                           + 1) + 3
 write, accepted to bank     t + 2         t + P (ReqDepth + 1) + 1          11    41
-offer held while not ready  0 cycles      P cycles                          2     8
+write offer held            0 cycles      P cycles                          2     8
 =========================== ============= ================================= ===== =====
+
+A held read can wait for a response entry as well as for its bank, so no bound
+on how long the read network holds an offer is stated. Simulation at eight
+engines has seen at most seven cycles.
 
 The read bound holds for the queue depths above. It follows from the schedule
 of one engine's reads to one bank: each read is granted within P - 1 cycles of

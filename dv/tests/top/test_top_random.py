@@ -59,9 +59,16 @@ class Traffic:
     # tags
 
     def blocked_tags(self):
-        model = self.tb.model
-        unclaimed = {tag for tag, waiting in model.unclaimed.items() if waiting}
-        return model.unfinished_tags() | model.reserved | unclaimed | self.unsure_tags | self.tb.decode_aborts
+        # a tag is blocked while any reading of the model that the ports allow still uses it
+        tb = self.tb
+        blocked = set(self.unsure_tags)
+        for world in tb.worlds:
+            model = world.model
+            unclaimed = {tag for tag, waiting in model.unclaimed.items() if waiting}
+            blocked |= model.unfinished_tags() | model.reserved | unclaimed
+        if tb.open_abort is not None:
+            blocked.add(tb.open_abort[0])
+        return blocked
 
     def fresh_tag(self):
         tb = self.tb
@@ -152,8 +159,8 @@ class Traffic:
     async def push(self, job):
         tb = self.tb
         rng = self.rng
-        accepted = tb.model.push(job)
-        assert accepted, f"model refused the push of tag {job.tag}"
+        accepted = tb.each(lambda model: model.push(job))
+        assert all(accepted), f"model refused the push of tag {job.tag}"
 
         # reserved bits carry junk, and read back as 0
         fields = job.desc_words()
@@ -329,10 +336,14 @@ class Traffic:
         self.unsure_tags.clear()
         await tb.expect_reg(Reg.ID, ID_VALUE)
         await tb.expect_reg(Reg.CONFIG, config_value(tb.params))
-        await tb.expect_reg(Reg.STRAY_COUNT, tb.model.stray_count)
         if not tb.irq_causes & IRQ_STRAY:
-            irq = await tb.read(Reg.IRQ_STATUS)
-            assert bool(irq & IRQ_STRAY) == tb.model.irq_stray, f"IRQ_STATUS {irq:#x}, model STRAY {tb.model.irq_stray}"
+            await tb.check_stray()
+        else:
+            count = await tb.read(Reg.STRAY_COUNT)
+            tb.expire()
+            survivors = [world for world in tb.worlds if world.model.stray_count == count]
+            assert survivors, f"STRAY_COUNT {count}, model expects {sorted({world.model.stray_count for world in tb.worlds})}"
+            tb.keep(survivors)
         status = await tb.read(Reg.STATUS)
         assert status & 0x1F <= 16 and (status >> 5) & 0x1F <= 16, f"STATUS {status:#x}"
 
