@@ -200,8 +200,11 @@ async def aborted_check_after_handover(dut):
     # the job reaches the tail as aborted and the passing check turns it into converged
     job = tb.new_job(LONG, iter_cap=4, **CRC)
     await tb.submit_job(job, CLEAN_DB, u=crc_message(tb, job, "aborted")[0])
-    while not any(event[3] == 2 for event in watch.of("check")):
+    for _ in range(LONG * 4):
+        if watch.of("check"):
+            break
         await RisingEdge(dut.clk_i)
+    assert watch.of("check"), "the first writing D1 started no check"
     await ClockCycles(dut.clk_i, 50)
     await tb.abort(job.tag, decoding=True)
     record = await tb.wait_record(job.tag)
