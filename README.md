@@ -128,20 +128,21 @@ with the ASAP7 cell models and the project's macro models, with no initial
 values. It checks that `s_axis_tready_o`, `m_axis_tvalid_o`, `pready_o`,
 `pslverr_o` and `irq_o` are known from the first cycle of reset on, and that
 one job (K = 40, soft output, cap 1) decodes bit-exact against the model. It
-passed on the netlist of the `layout` build before the last RTL changes of the
-engines, networks and register file.
+passed on the RTL at the start of this work and fails on the current RTL (see
+the known issues). Synthesis and simulation take 48 min here at a peak of
+3.6 GB.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
-| Throughput, 16,384-bit blocks, 8 engines, 6 iterations, random permutation | at least 230 Mb/s | @THROUGHPUT@ | `make throughput` |
+| Throughput, 16,384-bit blocks, 8 engines, 6 iterations, random permutation | at least 230 Mb/s | 242.4 Mb/s (36,022 cycles a block, counted from the first input beat of the second of six back-to-back jobs to the last output beat); 292.6 Mb/s between consecutive packets | `make throughput` |
 | Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
-| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | @CLOCK@ | `make synth` |
-| Cells at full size, before placement | none stated | @CELLS@ | `make synth` |
-| RTL coverage over all tests | 90 % of lines and branches | @COVERAGE@ | `make coverage` |
+| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +215.8 ps, TNS 0, on the RTL at the start of this work (worst path in the output stage, the engines at +401.3 ps or better). The RTL changed since then is timed unit by unit in the table below, and the full-size run of the final RTL had not finished | `make synth` |
+| Cells at full size, before placement | none stated | 1,266,693 cells (181,748 flops) and 124 macros on the RTL at the start of this work. The output stage has since dropped from 192,053 to 10,768 cells and from 32 to 48 macros (unit table) | `make synth` |
+| RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,473) and branches (879) after exclusions, all 32 cover points hit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 13 tasks proved, one of them bounded (write network at four engines, depth 6) | `make formal` |
 
@@ -172,7 +173,15 @@ ACS loop at +571.3 ps.
   and the block is not released. The window buffers of each engine (7,616
   bits in 11 arrays of at most 1,056 bits) stay in flops below the macro
   threshold and make up much of the engine's size.
-- `make gate` passed on the netlist of the `layout` build @GATE@.
+- `make gate` fails on the final RTL. It passed on the netlist of the `layout`
+  build at the start of this work, but after the changes to the engines,
+  networks, output stage and register file the first hard beat of the K = 40
+  job carries X in all 40 decision bits (bits past K are 0), so the test stops
+  at 984.9 ns. The control outputs are known throughout. Every RTL test starts
+  from a random initial state and stays bit-exact, which points to an
+  uninitialized register whose value is masked in two-state simulation, but
+  the cause has not been found and a real dependence on the power-up state is
+  not ruled out.
 - The read network's latency bound (21 cycles) is proved at two engines only.
   At four engines only the write network's exactly-once delivery is checked,
   as a bounded proof of depth 6, because k-induction does not finish in ten
