@@ -141,7 +141,7 @@ the known issues). Synthesis and simulation take 48 min here at a peak of
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
 | Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +215.8 ps, TNS 0, on the RTL at the start of this work (worst path in the output stage, the engines at +401.3 ps or better). The RTL changed since then is timed unit by unit in the table below, and the full-size run of the final RTL had not finished | `make synth` |
-| Cells at full size, before placement | none stated | 1,266,693 cells (181,748 flops) and 124 macros on the RTL at the start of this work. The output stage has since dropped from 192,053 to 10,768 cells and from 32 to 48 macros (unit table) | `make synth` |
+| Cells at full size, before placement | none stated | 1,266,693 cells (181,748 flops) and 124 macros on the RTL at the start of this work. The output stage has since gone from 192,053 to 10,768 cells and from 32 to 48 macros (unit table) | `make synth` |
 | RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,473) and branches (879) after exclusions, all 32 cover points hit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 13 tasks proved, one of them bounded (write network at four engines, depth 6) | `make formal` |
