@@ -177,8 +177,9 @@ ACS loop at +571.3 ps.
   build at the start of this work, but after the changes to the engines,
   networks, output stage and register file the first hard beat of the K = 40
   job carries X in all 40 decision bits (bits past K are 0), so the test stops
-  at 984.9 ns. The control outputs are known throughout. Every RTL test starts
-  from a random initial state and stays bit-exact, which points to an
+  at 984.9 ns. The control outputs are known throughout. The same test on the
+  RTL at the same parameters passes in Verilator from a random initial state,
+  and every RTL test does the same and stays bit-exact, which points to an
   uninitialized register whose value is masked in two-state simulation, but
   the cause has not been found and a real dependence on the power-up state is
   not ruled out.
