@@ -130,36 +130,40 @@ def one_bank_table(block_len, seed, whole_half, params=None):
     return pi
 
 
-async def fast_table_load(tb, sel, pi):
+async def write_fast(tb, address, words):
     # back-to-back APB writes at two cycles each, half the time of the bench
     # host, which idles a cycle after every transfer
     dut = tb.dut
-    pi = [int(value) for value in pi]
-    length = len(pi)
-    await tb.write(Reg.TBL_OPEN, sel | length << 16)
-
-    padded = pi + [0xBEEF] * (length % 2)
-    words = [padded[i] | padded[i + 1] << 16 for i in range(0, length, 2)]
     async with tb.apb_lock:
         await RisingEdge(dut.clk_i)
         for word in words:
             dut.psel_i.value = 1
             dut.penable_i.value = 0
             dut.pwrite_i.value = 1
-            dut.paddr_i.value = int(Reg.TBL_DATA)
-            dut.pwdata_i.value = word
+            dut.paddr_i.value = int(address)
+            dut.pwdata_i.value = int(word)
             await RisingEdge(dut.clk_i)
             dut.penable_i.value = 1
             await FallingEdge(dut.clk_i)
             while not int(dut.pready_o.value):
                 await FallingEdge(dut.clk_i)
-            assert not int(dut.pslverr_o.value), f"TBL_DATA write {word:#010x} refused"
+            assert not int(dut.pslverr_o.value), f"write of {int(word):#010x} to {int(address):#05x} refused"
             await RisingEdge(dut.clk_i)
         dut.psel_i.value = 0
         dut.penable_i.value = 0
         dut.pwrite_i.value = 0
         dut.paddr_i.value = 0
         dut.pwdata_i.value = 0
+
+
+async def fast_table_load(tb, sel, pi):
+    pi = [int(value) for value in pi]
+    length = len(pi)
+    await tb.write(Reg.TBL_OPEN, sel | length << 16)
+
+    padded = pi + [0xBEEF] * (length % 2)
+    words = [padded[i] | padded[i + 1] << 16 for i in range(0, length, 2)]
+    await write_fast(tb, Reg.TBL_DATA, words)
 
     loading = 1 << (2 + sel)
     for _ in range(1000):

@@ -5,7 +5,7 @@ from dataclasses import dataclass
 
 import numpy as np
 from cocotb import start_soon
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 
 from dv.tests.top.tb import (
     REPO,
@@ -19,7 +19,7 @@ from dv.tests.top.tb import (
     random_gaps,
     random_table,
 )
-from dv.tests.top.tb_multi import run_shared
+from dv.tests.top.tb_multi import run_shared, write_fast
 
 from atd_model.crc import crc_register  # noqa: E402
 from atd_model.encoder import encode, transmitted_bits  # noqa: E402
@@ -642,33 +642,9 @@ class PeriphBench(Bench):
         padded = entries + [junk] * (len(entries) % 2)
         words = [padded[i] | padded[i + 1] << 16 for i in range(0, len(entries), 2)]
         if fast:
-            await self.write_fast(Reg.TBL_DATA, words)
+            await write_fast(self, Reg.TBL_DATA, words)
         else:
             await self.write_burst(Reg.TBL_DATA, words)
-
-    async def write_fast(self, address, words):
-        # back-to-back transfers of two cycles each, for long tables
-        dut = self.dut
-        async with self.apb_lock:
-            await RisingEdge(dut.clk_i)
-            for word in words:
-                dut.psel_i.value = 1
-                dut.penable_i.value = 0
-                dut.pwrite_i.value = 1
-                dut.paddr_i.value = int(address)
-                dut.pwdata_i.value = int(word)
-                await RisingEdge(dut.clk_i)
-                dut.penable_i.value = 1
-                await FallingEdge(dut.clk_i)
-                while not int(dut.pready_o.value):
-                    await FallingEdge(dut.clk_i)
-                assert not int(dut.pslverr_o.value), f"write of {int(word):#010x} to {int(address):#05x} refused"
-                await RisingEdge(dut.clk_i)
-            dut.psel_i.value = 0
-            dut.penable_i.value = 0
-            dut.pwrite_i.value = 0
-            dut.paddr_i.value = 0
-            dut.pwdata_i.value = 0
 
     async def wait_table(self, sel):
         loading = 1 << (2 + sel)
