@@ -20,6 +20,10 @@ COVERAGE = ROOT / "build" / "coverage" / "dat"
 # line coverage also gives the if, else and ?: branch points, user coverage the cover properties
 BUILD_ARGS = ["--assert", "--x-initial", "unique", "--coverage-line", "--coverage-user"]
 
+# the macro build replaces every RAM array above the threshold by the PDK macro models, whose
+# x outputs and uninitialized words each take a random value at the start of the run
+MACRO_ARGS = ["-DATD_ASAP7_MACROS", "--x-assign", "unique"]
+
 
 def read_filelist(path=FILELIST):
     includes = []
@@ -35,6 +39,13 @@ def read_filelist(path=FILELIST):
         else:
             sources.append(ROOT / line)
     return includes, sources
+
+
+def macro_models():
+    models = sorted((ROOT / "rtl" / "wrap" / "asap7").glob("*.v"))
+    if not models:
+        raise FileNotFoundError(f"no macro models in {ROOT / 'rtl' / 'wrap' / 'asap7'}")
+    return models
 
 
 def source_path(name):

@@ -16,21 +16,27 @@ from dv.common import runner
 from dv.tests.top.tb import Reg, build_params
 
 
-def run_shared(test_file, parameters, folder, testcase=None):
+def run_shared(test_file, parameters, folder, testcase=None, macros=False):
     # every module of one parameter set runs on one build of atd_top, which the first
     # worker makes under a lock. Verilator skips an unchanged build, so the others
     # only wait for it. Each module, or each cocotb test named, runs in its own folder.
     test_path = Path(test_file).resolve()
     parameters = dict(parameters or {})
     key = "_".join(f"{name}{value}" for name, value in parameters.items())
-    build_dir = runner.BUILD / "top-shared" / (key or "default")
-    parts = ("top", test_path.stem.removeprefix("test_"), testcase, key)
+    variant = "macros-" if macros else ""
+    build_dir = runner.BUILD / "top-shared" / (variant + (key or "default"))
+    cases = testcase if testcase is None or isinstance(testcase, str) else "+".join(testcase)
+    parts = ("top", test_path.stem.removeprefix("test_"), cases, variant.rstrip("-"), key)
     name = "-".join(part for part in parts if part)
     test_dir = runner.BUILD / folder / "top" / re.sub(r"[^\w.=-]", "_", name)
 
     if str(test_path.parent) not in sys.path:
         sys.path.insert(0, str(test_path.parent))
     includes, sources = runner.read_filelist()
+    build_args = list(runner.BUILD_ARGS)
+    if macros:
+        sources += runner.macro_models()
+        build_args += runner.MACRO_ARGS
     seed = os.environ.get("COCOTB_RANDOM_SEED", "1")
     waves = os.environ.get("WAVES", "0") == "1"
 
@@ -43,7 +49,7 @@ def run_shared(test_file, parameters, folder, testcase=None):
             includes=includes,
             hdl_toplevel="atd_top",
             parameters=parameters,
-            build_args=list(runner.BUILD_ARGS),
+            build_args=build_args,
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             waves=waves,
