@@ -17,12 +17,15 @@ WAIVERS = ROOT / "rtl" / "lint" / "verilator.vlt"
 BUILD = ROOT / "build"
 COVERAGE = ROOT / "build" / "coverage" / "dat"
 
-# line coverage also gives the if, else and ?: branch points, user coverage the cover properties
-BUILD_ARGS = ["--assert", "--x-initial", "unique", "--coverage-line", "--coverage-user"]
+CHECK_ARGS = ["--assert", "--x-initial", "unique"]
 
-# the macro build replaces every RAM array above the threshold by the PDK macro models, whose
-# x outputs and uninitialized words each take a random value at the start of the run
-MACRO_ARGS = ["-DATD_ASAP7_MACROS", "--x-assign", "unique"]
+# line coverage also gives the if, else and ?: branch points, user coverage the cover properties
+BUILD_ARGS = [*CHECK_ARGS, "--coverage-line", "--coverage-user"]
+
+# the macro builds put every RAM array above the threshold into the PDK macro models. Each x
+# they drive and each word never written is a random value, fixed for the run by the seed.
+# They collect no coverage, which would add a quarter to the eight-engine compile.
+MACRO_ARGS = [*CHECK_ARGS, "-DATD_ASAP7_MACROS", "--x-assign", "unique"]
 
 
 def read_filelist(path=FILELIST):

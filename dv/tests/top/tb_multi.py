@@ -33,10 +33,9 @@ def run_shared(test_file, parameters, folder, testcase=None, macros=False):
     if str(test_path.parent) not in sys.path:
         sys.path.insert(0, str(test_path.parent))
     includes, sources = runner.read_filelist()
-    build_args = list(runner.BUILD_ARGS)
+    build_args = list(runner.MACRO_ARGS if macros else runner.BUILD_ARGS)
     if macros:
         sources += runner.macro_models()
-        build_args += runner.MACRO_ARGS
     seed = os.environ.get("COCOTB_RANDOM_SEED", "1")
     waves = os.environ.get("WAVES", "0") == "1"
 
@@ -71,6 +70,8 @@ def run_shared(test_file, parameters, folder, testcase=None, macros=False):
     assert failed == 0, f"{failed} of {total} cocotb tests failed on atd_top"
 
     # coverage.dat is written where the simulation runs, so it is taken from the module's folder
+    if macros:
+        return
     runner.COVERAGE.mkdir(parents=True, exist_ok=True)
     label = os.path.relpath(test_dir, runner.ROOT / "build").replace(os.sep, "--")
     shutil.copyfile(test_dir / "coverage.dat", runner.COVERAGE / f"{label}.dat")
