@@ -3,19 +3,23 @@ ATD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export PLATFORM = asap7
 
 # full: the largest build, for synthesis and timing
-# layout: the smallest top with every unit, for place and route
+# layout: the smallest top with every unit, for place and route whole or unit by unit
 # engine: one engine at its defaults, for place and route
+# a unit named by DESIGN_NAME gets the sizes of its configuration
 ATD_CONFIG ?= full
 export FLOW_VARIANT = $(ATD_CONFIG)
 ifeq ($(ATD_CONFIG),full)
 ATD_DESIGN := atd_top
 ATD_PARAMS := NUM_ENGINES 8 WINDOW_LEN 32 LLR_WIDTH 8 MAX_BLOCK_LEN 16384
+ATD_UNIT_PARAMS :=
 else ifeq ($(ATD_CONFIG),layout)
 ATD_DESIGN := atd_top
 ATD_PARAMS := NUM_ENGINES 2 WINDOW_LEN 16 LLR_WIDTH 5 MAX_BLOCK_LEN 64
+ATD_UNIT_PARAMS := NumEngines 2 WindowLen 16 LlrWidth 5 MaxBlockLen 64
 else ifeq ($(ATD_CONFIG),engine)
 ATD_DESIGN := atd_siso
 ATD_PARAMS :=
+ATD_UNIT_PARAMS :=
 else
 $(error ATD_CONFIG must be full, layout or engine)
 endif
@@ -29,6 +33,8 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(ATD_ROOT)/,$(ATD_INCDIRS))
 export VERILOG_DEFINES = -D ATD_ASAP7_MACROS -D SYNTHESIS
 ifeq ($(DESIGN_NAME),$(ATD_DESIGN))
 export VERILOG_TOP_PARAMS = $(ATD_PARAMS)
+else
+export VERILOG_TOP_PARAMS = $(ATD_UNIT_PARAMS)
 endif
 export SDC_FILE = $(ATD_ROOT)/syn/constraint.sdc
 
