@@ -6,7 +6,8 @@ module atd_fv_xmem_rd_net
     parameter int unsigned ReqDepth    = 4,
     parameter int unsigned RspDepth    = 2,
     parameter int unsigned RspDepthOwn = 4,
-    parameter int unsigned ReadBound   = 21
+    parameter int unsigned ReadBound   = 21,
+    parameter int unsigned AcceptBound = 4
 ) (
     input logic                     clk_i,
     input logic                     rst_ni,
@@ -22,6 +23,7 @@ module atd_fv_xmem_rd_net
   localparam int unsigned EngineSelWidth = P > 1 ? $clog2(P) : 1;
   localparam int unsigned FlightWidth = $clog2(P * (ReqDepth + RspDepthOwn + 4) + 1) + 1;
   localparam int unsigned AgeWidth = $clog2(ReadBound + 2);
+  localparam int unsigned WaitWidth = $clog2(AcceptBound + 2);
 
   typedef logic [AddrWidth-1:0] bank_addr_t;
 
@@ -172,6 +174,21 @@ module atd_fv_xmem_rd_net
     end
   end
 
+  // cycles each offer has been refused
+  logic [WaitWidth-1:0] wait_q[P];
+
+  for (genvar e = 0; e < P; e++) begin : gen_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[e] <= '0;
+      end else if (!req_valid_i[e] || req_ready[e]) begin
+        wait_q[e] <= '0;
+      end else if (32'(wait_q[e]) <= AcceptBound) begin
+        wait_q[e] <= wait_q[e] + 1'b1;
+      end
+    end
+  end
+
   // abort seen last cycle
   logic abort_q;
 
@@ -181,6 +198,28 @@ module atd_fv_xmem_rd_net
     end else begin
       abort_q <= abort_i;
     end
+  end
+
+  // arbiter pointers, as the index that has priority
+  typedef logic [7:0] tick_t;
+
+  function automatic tick_t pointer_of(logic [P-1:0] mask);
+    pointer_of = 0;
+    for (int i = P - 1; i >= 0; i--) begin
+      if (mask[i]) pointer_of = tick_t'(i);
+    end
+  endfunction
+
+  function automatic tick_t turns_to(tick_t from, tick_t to);
+    turns_to = to >= from ? to - from : to + tick_t'(P) - from;
+  endfunction
+
+  tick_t bank_pointer[P];
+  tick_t rsp_pointer[P];
+
+  for (genvar x = 0; x < P; x++) begin : gen_arb_pointer
+    assign bank_pointer[x] = pointer_of(u_dut.gen_bank[x].u_arb.priority_q);
+    assign rsp_pointer[x]  = pointer_of(u_dut.gen_rsp_engine[x].u_arb.priority_q);
   end
 
 `ifdef FV_INDUCTION
@@ -362,33 +401,15 @@ module atd_fv_xmem_rd_net
   // three cycles after the grant and leaves it within P - 1 cycles of reaching the head.
   localparam int unsigned Places = ReqDepth + RspDepthOwn + 3;
 
-  typedef logic [7:0] tick_t;
-
-  function automatic tick_t pointer_of(logic [P-1:0] mask);
-    pointer_of = 0;
-    for (int i = P - 1; i >= 0; i--) begin
-      if (mask[i]) pointer_of = tick_t'(i);
-    end
-  endfunction
-
-  function automatic tick_t turns_to(tick_t from, tick_t to);
-    turns_to = to >= from ? to - from : to + tick_t'(P) - from;
-  endfunction
-
   function automatic tick_t later(tick_t x, tick_t y);
     later = x > y ? x : y;
   endfunction
 
   tick_t left;
-  tick_t bank_pointer[P];
-  tick_t rsp_pointer[P];
   tick_t voq_ahead[P][P][ReqDepth];
   tick_t rq_ahead[P][P][RspDepthOwn];
 
   for (genvar x = 0; x < P; x++) begin : gen_pointer
-    assign bank_pointer[x] = pointer_of(u_dut.gen_bank[x].u_arb.priority_q);
-    assign rsp_pointer[x]  = pointer_of(u_dut.gen_rsp_engine[x].u_arb.priority_q);
-
     for (genvar y = 0; y < P; y++) begin : gen_pair
       for (genvar z = 0; z < ReqDepth; z++) begin : gen_voq_slot
         assign voq_ahead[x][y][z] = tick_t'(gen_bank_inv[y].gen_voq_inv[x].gen_voq_slot[z].ahead);
@@ -468,6 +489,78 @@ module atd_fv_xmem_rd_net
 `endif
 `endif
 
+`ifdef FV_ACCEPT
+  // strengthening for the offer bound, counts and arbiter pointers
+  for (genvar b = 0; b < P; b++) begin : gen_accept_count
+    always_comb begin
+      if (rst_ni) begin
+        assert (P'(u_dut.gen_bank[b].u_arb.priority_q +
+                   (u_dut.gen_bank[b].u_arb.priority_q &
+                    (~u_dut.gen_bank[b].u_arb.priority_q + 1'b1))) == '0);
+        assert (P'(u_dut.gen_rsp_engine[b].u_arb.priority_q +
+                   (u_dut.gen_rsp_engine[b].u_arb.priority_q &
+                    (~u_dut.gen_rsp_engine[b].u_arb.priority_q + 1'b1))) == '0);
+        if (u_dut.hold_valid_q[b]) begin
+          assert (32'(u_dut.hold_bank_q[b]) < P);
+        end
+      end
+    end
+
+    for (genvar e = 0; e < P; e++) begin : gen_pair
+      localparam int unsigned Depth = b == e ? RspDepthOwn : RspDepth;
+      int unsigned rq_held;
+
+      assign rq_held = 32'(u_dut.rq_count[b][e]) +
+          32'(u_dut.acc_valid_q[b] && u_dut.acc_engine_q[b] == EngineSelWidth'(e)) +
+          32'(u_dut.dat_valid_q[b] && u_dut.dat_engine_q[b] == EngineSelWidth'(e));
+
+      always_comb begin
+        if (rst_ni) begin
+          assert (32'(u_dut.voq_count[e][b]) <= ReqDepth);
+          assert (rq_held <= Depth);
+        end
+      end
+    end
+  end
+
+  // Cycles the hold register of an engine can stay full, counting the current one. A full
+  // queue has room the cycle after its head is granted. The head is granted within the turns
+  // of its bank arbiter once a response entry is free, and an entry is freed within the turns
+  // of the response arbiter of the engine once its response queue is not empty.
+  for (genvar e = 0; e < P; e++) begin : gen_accept_inv
+    always_comb begin
+      logic [EngineSelWidth-1:0] bank;
+      logic full;
+      tick_t remaining;
+
+      bank = EngineSelWidth'(u_dut.hold_bank_q[e]);
+      full = 32'(u_dut.voq_count[e][bank]) == ReqDepth;
+      if (!full) begin
+        remaining = 1;
+      end else if (u_dut.credit_ok[bank][e]) begin
+        remaining = turns_to(bank_pointer[bank], tick_t'(e)) + 2;
+      end else if (u_dut.rq_count[bank][e] != '0) begin
+        remaining = turns_to(rsp_pointer[e], tick_t'(bank)) + tick_t'(P + 2);
+      end else begin
+        remaining = tick_t'(2 * P + 2);
+      end
+
+      if (rst_ni && u_dut.hold_valid_q[e]) begin
+        assert (tick_t'(wait_q[e]) + remaining <= tick_t'(AcceptBound));
+      end
+    end
+
+    // a queue granted last cycle cannot be full, because it could not take a push then
+    for (genvar b = 0; b < P; b++) begin : gen_full
+      always_comb begin
+        if (rst_ni && 32'(u_dut.voq_count[e][b]) == ReqDepth) begin
+          assert (!(u_dut.acc_valid_q[b] && u_dut.acc_engine_q[b] == EngineSelWidth'(e)));
+        end
+      end
+    end
+  end
+`endif
+
   // checks
 `ifdef FV_ONCE
   always_comb begin
@@ -505,6 +598,15 @@ module atd_fv_xmem_rd_net
   always_comb begin
     if (rst_ni && held_q) begin
       assert (32'(age_q) <= ReadBound);
+    end
+  end
+`endif
+`ifdef FV_ACCEPT
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned e = 0; e < P; e++) begin
+        assert (32'(wait_q[e]) <= AcceptBound);
+      end
     end
   end
 `endif

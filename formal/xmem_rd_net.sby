@@ -1,11 +1,17 @@
-# safety, bound: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
+# safety, bound, accept: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
+# reach: bmc of depth 16 with the offer bound one below the proved one, expected to fail
 [tasks]
 safety
 bound
+accept
+reach
 
 [options]
-mode prove
-depth 3
+~reach: mode prove
+~reach: depth 3
+reach: mode bmc
+reach: depth 16
+reach: expect fail
 
 [engines]
 smtbmc yices
@@ -13,6 +19,8 @@ smtbmc yices
 [script]
 safety: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_COUNT -D FV_FLUSH -G NumEngines=2 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 bound: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_BOUND -G NumEngines=2 -G BankDepth=4 -G ReadBound=21 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+accept: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=2 -G BankDepth=4 -G AcceptBound=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+reach: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=2 -G BankDepth=4 -G AcceptBound=3 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 prep -top atd_fv_xmem_rd_net
 
 [files]
