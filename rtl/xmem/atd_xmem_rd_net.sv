@@ -443,6 +443,30 @@ module atd_xmem_rd_net
       clk_i, rst_ni)
   `ATD_ASSERT(ReadWithinBound, track_q != TrackIdle |-> 32'(track_age_q) <= ReadBound, clk_i,
               rst_ni)
+
+  // cycles each offer has been refused
+  // A one-entry response queue can be full with its only entry still in the data stage, which
+  // costs one more cycle.
+  localparam int unsigned SmallestRspDepth = P > 1 && RspDepth < RspDepthOwn ? RspDepth :
+      RspDepthOwn;
+  localparam int unsigned AcceptBound = 2 * P + (SmallestRspDepth < 2 ? 1 : 0);
+  localparam int unsigned RefusedWidth = $clog2(AcceptBound + 2);
+
+  logic [RefusedWidth-1:0] refused_q[P];
+
+  for (genvar e = 0; e < P; e++) begin : gen_refused
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        refused_q[e] <= '0;
+      end else if (req_valid_i[e] && !req_ready_o[e]) begin
+        refused_q[e] <= refused_q[e] + 1'b1;
+      end else begin
+        refused_q[e] <= '0;
+      end
+    end
+
+    `ATD_ASSERT(HeldOfferAccepted, 32'(refused_q[e]) <= AcceptBound, clk_i, rst_ni)
+  end
 `endif
 
 endmodule
