@@ -224,11 +224,24 @@ read, accepted to response  t + 5         t + P (ReqDepth + RspDepthOwn     21  
                                           + 1) + 3
 write, accepted to bank     t + 2         t + P (ReqDepth + 1) + 1          11    41
 write offer held            0 cycles      P cycles                          2     8
+read offer held             0 cycles      2P cycles                         4     16
 =========================== ============= ================================= ===== =====
 
-A held read can wait for a response entry as well as for its bank, so no bound
-on how long the read network holds an offer is stated. Simulation at eight
-engines has seen at most seven cycles.
+The offer rows give the longest run of cycles in which an engine's ready is
+low, so an offer first refused in cycle t is taken by t plus the bound. The
+read offer bound depends on neither ReqDepth nor RspDepthOwn. A hold register
+is loaded only when the queue of its engine and bank is full, and its read
+moves into the queue the cycle after that queue's head is granted. A full queue
+was not granted in the cycle before, because it could not have taken a push
+then, so the access stage holds no read of that engine and bank. If no response
+entry of the pair is free, the data stage and the response queue hold them all,
+and with two or more entries at least one response is in the queue when the
+hold register is loaded. That response leaves within P cycles, and the head is
+granted within P cycles of the entry being freed. A one-entry response queue
+(RspDepth 1) adds a cycle, because its only response can still be in the data
+stage. ``HeldOfferAccepted`` allows for it, but ``make formal`` proves the
+bound only at the depths above, at two, four and eight engines, and shows at
+two engines that it is reached.
 
 The read bound holds for the queue depths above. It follows from the schedule
 of one engine's reads to one bank: each read is granted within P - 1 cycles of

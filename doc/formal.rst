@@ -38,8 +38,8 @@ the read network, a grant of the arbiter). A bound of N cycles means a request
 accepted in cycle t has left by cycle t + N.
 
 The network harnesses group their checks under defines (``FV_ONCE``,
-``FV_BOUND``, ``FV_COUNT`` and, in the read harness, ``FV_FLUSH``), so a task
-can run a subset of them. The
+``FV_BOUND``, ``FV_COUNT`` and, in the read harness, ``FV_FLUSH`` and
+``FV_ACCEPT``), so a task can run a subset of them. The
 two-engine network proofs use k-induction of depth 3. Their harnesses add
 strengthening invariants under ``FV_INDUCTION`` and read the state of the
 network through hierarchical references. The invariants cover the FIFO pointers
@@ -57,6 +57,17 @@ the arbiter pointers, the response entries held and the exit of the read that
 frees the entry it needs, and checks that the age of the marked read plus its
 latest answer cycle stays within the bound. Without the rank, ``abc pdr`` and
 k-induction of depth 24 were stopped after 10 and 9 minutes without a result.
+
+The offer bound of the read network needs no marked read. Each engine counts the
+cycles in which its offer is refused (valid high, ready low) and the harness
+checks that count against AcceptBound. Its strengthening sits under
+``FV_ACCEPT`` instead of ``FV_INDUCTION`` and holds the request and response
+counts, the arbiter masks, the fact that a full request queue was not granted
+in the cycle before, and for every loaded hold register the cycles it can still
+stay loaded. These are one cycle if its queue has room, the turns of the bank
+arbiter plus two if a response entry is free, and otherwise the turns of the
+response arbiter plus P + 2. The count plus this remainder must stay within
+AcceptBound.
 
 Environment
 -----------
@@ -82,11 +93,10 @@ the environment.
 Results
 -------
 
-Sizes: the write network runs with NumEngines 2 and 4, BankDepth 4 and
-ReqDepth 4.
-The read network runs with NumEngines 2, BankDepth 4, ReqDepth 4, RspDepth 2
-and RspDepthOwn 4, the depths that ``atd_xmem`` uses. The FIFO holds 4-bit
-words.
+Sizes: the write network runs with NumEngines 2 and 4, BankDepth 4 and ReqDepth
+4. The read network runs with NumEngines 2, BankDepth 4, ReqDepth 4, RspDepth 2
+and RspDepthOwn 4, the depths that ``atd_xmem`` uses, and its offer bound also
+with NumEngines 4 and 8. The FIFO holds 4-bit words.
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +192,26 @@ words.
      - 2 engines
      - unbounded, k-induction depth 3, yices
      - ``FlushEmpties``
+   * - atd_xmem_rd_net
+     - An offer is refused for at most 4 cycles (2P)
+     - 2 engines
+     - unbounded, k-induction depth 3, yices
+     - ``HeldOfferAccepted``
+   * - atd_xmem_rd_net
+     - An offer is refused for at most 8 cycles (2P)
+     - 4 engines
+     - unbounded, k-induction depth 3, yices
+     - ``HeldOfferAccepted``
+   * - atd_xmem_rd_net
+     - An offer is refused for at most 16 cycles (2P)
+     - 8 engines
+     - unbounded, k-induction depth 3, yices
+     - ``HeldOfferAccepted``
+   * - atd_xmem_rd_net
+     - A bound of 3 cycles fails, so some offer is refused for 4 cycles
+     - 2 engines
+     - bmc depth 16, expected to fail, yices
+     - none
    * - atd_desc_queue
      - Jobs are taken in push order and only while not aborted, with their
        tag. An abort of a queued job hits it, and only aborted jobs are retired
@@ -195,10 +225,11 @@ words.
      - unbounded, abc pdr
      - none
 
-Every property passes. Each proof was also run against a copy of the RTL with
-one deliberate fault (FIFO count, arbiter pointer, write flush, write entry
-select, read credit, read tag pipeline, aborted head taken), and each fault
-made its proof fail or end undecided.
+Every property passes, and the bounded task expected to fail fails. Each proof
+was also run against a copy of the RTL with one deliberate fault (FIFO count,
+arbiter pointer, write flush, write entry select, read credit, read tag
+pipeline, response arbiter pointer held still, aborted head taken), and each
+fault made its proof fail or end undecided.
 
 The SVA twins are concurrent assertions with ``ATD_ASSERT`` in the unit itself
 and run in every Verilator simulation that contains the unit. The twins of the
@@ -208,8 +239,8 @@ ahead of it. The latency and offer twins check the formulas of the network
 specification in the architecture document (extrinsic memory and conflict
 network section) at the size being simulated, so at eight engines
 ``ReadWithinBound`` checks 75 cycles, ``CommitWithinBound`` 41 cycles and
-``HeldOfferAccepted`` 8 cycles. At two engines the formulas give the bounds
-proved above.
+``HeldOfferAccepted`` 8 cycles in the write network and 16 in the read network.
+At two engines the formulas give the bounds proved above.
 
 Limits
 ------
@@ -220,9 +251,10 @@ Limits
   all write properties (yices and bitwuzla) nor for exactly-once alone (yices).
   bmc takes about 30 s to depth 6 and about 4 minutes to depth 7, so depth 6
   is what ``make formal`` runs. The read network is proved
-  at two engines only.
+  at two engines only, except its offer bound, which is also proved at four
+  and eight.
 * The read bound of 21 cycles and the write bound of 11 cycles are proved but
-  not shown to be reached. The bounds of the network specification at other
+  not shown to be reached. The read offer bound is reached at two engines only. The bounds of the network specification at other
   sizes are checked in simulation only.
 * The order proof of the descriptor queue at Depth 3 passes but takes about
   4 minutes with ``abc pdr``, so ``make formal`` runs it at Depth 2.
