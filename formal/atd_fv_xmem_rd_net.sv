@@ -523,10 +523,9 @@ module atd_fv_xmem_rd_net
     end
   end
 
-  // Cycles the hold register of an engine can stay full, counting the current one. A full
-  // queue has room the cycle after its head is granted. The head is granted within the turns
-  // of its bank arbiter once a response entry is free, and an entry is freed within the turns
-  // of the response arbiter of the engine once its response queue is not empty.
+  // Cycles the hold register of an engine can still stay loaded, this one included. The head
+  // of a full queue is granted within the turns of its bank arbiter once a response entry is
+  // free, and an entry is freed within the turns of the response arbiter once a response waits.
   for (genvar e = 0; e < P; e++) begin : gen_accept_inv
     always_comb begin
       logic [EngineSelWidth-1:0] bank;
