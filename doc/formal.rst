@@ -14,7 +14,9 @@ checks of the RTL are left out of the proofs and run in simulation instead.
 work folder per task in ``build/formal/``. It fails when a task fails, ends
 undecided or cannot run, or when ``sby``, ``yosys``, ``yosys-abc``,
 ``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run takes about
-4 minutes on four cores, of which the read latency bound takes about 2 minutes.
+2 minutes on four cores, of which the read latency bound and the read offer
+bound at eight engines take about 1 minute each. On a loaded machine each of
+these took up to three times as long.
 
 Method
 ------
