@@ -134,19 +134,27 @@ synth:
 # gate-level test of the reduced top's netlist, started from x in Icarus
 PNR_CONFIGS ?= engine
 PNR_UNITS ?= atd_ilv atd_iter_ctrl atd_out_stage atd_regs atd_in_stage atd_xmem
+PNR_ENGINE_UNITS ?= atd_acs
 PNR_CORES ?= 4
 PNR_HOME := $(BUILD)/pnr
 PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_HOME) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr gate
-pnr: $(addprefix pnr-,$(PNR_CONFIGS)) $(addprefix pnr-unit-,$(PNR_UNITS)) gate
+pnr: $(addprefix pnr-,$(PNR_CONFIGS)) $(addprefix pnr-unit-,$(PNR_UNITS)) \
+  $(addprefix pnr-engine-,$(PNR_ENGINE_UNITS)) gate
 
-# a unit alone at the sizes of the layout build
+# a unit alone at the sizes of the layout build, or a part of the engine at its defaults
 pnr-unit-%:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
 	TMPDIR=/tmp $(PNR) ATD_CONFIG=layout DESIGN_NAME=$*
 	$(PNR) ATD_CONFIG=layout DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=pnr_report
+
+pnr-engine-%:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
+	TMPDIR=/tmp $(PNR) ATD_CONFIG=engine DESIGN_NAME=$*
+	$(PNR) ATD_CONFIG=engine DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	  RUN_LOG_NAME_STEM=pnr_report
 
 pnr-%:
