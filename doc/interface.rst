@@ -501,6 +501,7 @@ Offset  Name           Access Reset        Description
                                            [7:6] error, bit per table
 0x06C   TBL_LEN0       RO     0            length of table 0
 0x070   TBL_LEN1       RO     0            length of table 1
+0x074   VERSION        RO     0x00010000   [15:0] minor release, [31:16] major release
 ======= ============== ====== ============ =================================================
 
 ``irq_o`` is high when any bit of IRQ_STATUS is set with its enable. A write of

@@ -27,6 +27,7 @@
 #define ATD_TBL_STATUS_OFFSET    0x068u
 #define ATD_TBL_LEN0_OFFSET      0x06Cu
 #define ATD_TBL_LEN1_OFFSET      0x070u
+#define ATD_VERSION_OFFSET       0x074u
 
 #define ATD_DESC_WORDS           6u
 #define ATD_TAG_RELEASE_TAG_MASK 0xFFu
@@ -34,6 +35,13 @@
 
 /* identifier */
 #define ATD_ID_VALUE             0x41544443u
+
+/* VERSION */
+#define ATD_VERSION_VALUE               0x00010000u
+#define ATD_VERSION_MINOR_SHIFT         0u
+#define ATD_VERSION_MINOR_MASK          0xFFFFu
+#define ATD_VERSION_MAJOR_SHIFT         16u
+#define ATD_VERSION_MAJOR_MASK          0xFFFFu
 
 /* CONFIG */
 #define ATD_CONFIG_ENGINES_SHIFT        0u

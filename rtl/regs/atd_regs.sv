@@ -64,6 +64,12 @@ module atd_regs
     12'd0, 5'($clog2(MaxBlockLen)), 4'(LlrWidth), 7'(WindowLen), 4'(NumEngines)
   };
 
+  // release number
+  localparam logic [ApbAddrWidth-1:0] RegVersion = 12'h074;
+  localparam int unsigned VersionMajor = 1;
+  localparam int unsigned VersionMinor = 0;
+  localparam logic [ApbDataWidth-1:0] VersionValue = {16'(VersionMajor), 16'(VersionMinor)};
+
   // apb transfer
   logic access;
   logic exec;
@@ -194,6 +200,7 @@ module atd_regs
       RegTblStatus: rdata_d = tbl_status_value;
       RegTblLen0: rdata_d = ApbDataWidth'(tbl_len_i[0]);
       RegTblLen1: rdata_d = ApbDataWidth'(tbl_len_i[1]);
+      RegVersion: rdata_d = VersionValue;
       default: slverr_d = 1'b1;
     endcase
     if (pwrite_i) begin

@@ -98,11 +98,14 @@ async def header_offsets(dut):
 
     # every listed offset answers without PSLVERR
     offsets = {name[4:-7]: value for name, value in header.items() if name.endswith("_OFFSET")}
-    assert len(offsets) == 23, f"header lists {len(offsets)} registers"
+    assert len(offsets) == 24, f"header lists {len(offsets)} registers"
     for name, address in offsets.items():
         await tb.read(address)
 
     await tb.expect_reg(tb.reg("ID"), header["ATD_ID_VALUE"])
+    await tb.expect_reg(tb.reg("VERSION"), header["ATD_VERSION_VALUE"])
+    assert field(header, "ATD_VERSION_MAJOR", header["ATD_VERSION_VALUE"]) == 1
+    assert field(header, "ATD_VERSION_MINOR", header["ATD_VERSION_VALUE"]) == 0
     config = await tb.read(tb.reg("CONFIG"))
     assert field(header, "ATD_CONFIG_ENGINES", config) == params.num_engines
     assert field(header, "ATD_CONFIG_WINDOW_LEN", config) == params.window_len
