@@ -179,6 +179,7 @@ module atd_regs
     slverr_d = 1'b0;
     unique case (paddr_i)
       RegId: rdata_d = IdValue;
+      RegVersion: rdata_d = VersionValue;
       RegConfig: rdata_d = ConfigValue;
       RegStatus: rdata_d = status_value;
       RegIrqStatus: rdata_d = ApbDataWidth'(irq_status);
@@ -200,7 +201,6 @@ module atd_regs
       RegTblStatus: rdata_d = tbl_status_value;
       RegTblLen0: rdata_d = ApbDataWidth'(tbl_len_i[0]);
       RegTblLen1: rdata_d = ApbDataWidth'(tbl_len_i[1]);
-      RegVersion: rdata_d = VersionValue;
       default: slverr_d = 1'b1;
     endcase
     if (pwrite_i) begin
