@@ -64,12 +64,6 @@ module atd_regs
     12'd0, 5'($clog2(MaxBlockLen)), 4'(LlrWidth), 7'(WindowLen), 4'(NumEngines)
   };
 
-  // release number
-  localparam logic [ApbAddrWidth-1:0] RegVersion = 12'h074;
-  localparam int unsigned VersionMajor = 1;
-  localparam int unsigned VersionMinor = 0;
-  localparam logic [ApbDataWidth-1:0] VersionValue = {16'(VersionMajor), 16'(VersionMinor)};
-
   // apb transfer
   logic access;
   logic exec;
