@@ -173,6 +173,7 @@ module atd_regs
     slverr_d = 1'b0;
     unique case (paddr_i)
       RegId: rdata_d = IdValue;
+      RegVersion: rdata_d = VersionValue;
       RegConfig: rdata_d = ConfigValue;
       RegStatus: rdata_d = status_value;
       RegIrqStatus: rdata_d = ApbDataWidth'(irq_status);
