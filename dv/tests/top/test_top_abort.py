@@ -2,13 +2,20 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dv.tests.top.tb import BUILDS, build_id
+from dv.tests.top.tb import build_id
 from dv.tests.top.tb_periph import ABORTED, CAP, CONFIG_ERROR, PeriphBench, Reg, run_periph
 
 SHORT = 64
 LONG = 300
 WATCHDOG_US = 1500
 RANDOM_ROUNDS = 24
+
+# one engine, and two and eight engines on the shipped builds that other modules share
+BUILDS = [
+    {"NUM_ENGINES": 1},
+    {"NUM_ENGINES": 2, "WINDOW_LEN": 16, "LLR_WIDTH": 5, "MAX_BLOCK_LEN": 1024},
+    {"NUM_ENGINES": 8},
+]
 
 
 async def bench(dut, name, **options):
