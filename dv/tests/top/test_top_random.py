@@ -1,5 +1,6 @@
+import math
 import os
-from collections import Counter
+from collections import Counter, defaultdict, deque
 
 import cocotb
 import pytest
@@ -29,6 +30,18 @@ WATCHDOG_US = 4000 + 600 * EPOCHS
 MAX_LENGTH = 16384
 LARGE_CAP = 3
 
+# channel quality above the fixed-point waterfall of the model (log-MAP, K = 1,024, rate 1/3,
+# BER 1e-4 at 0.92 dB in make accuracy), raised for the rate that puncturing leaves and for a
+# rescale, which saturates or coarsens the stored LLRs. Most jobs sit 1 to 3 dB above it and
+# the rest near or below it. In the model this converges about half of the good jobs and a
+# fifth to a quarter of those near the waterfall.
+ACCURACY_DB = 0.92
+RATE_EXTRA_DB = 1.5
+RESCALE_DB = 0.7
+HARD_SHARE = 0.3
+HARD_MARGIN_DB = (-1.5, 0.5)
+CLEAN_MARGIN_DB = (1.0, 3.0)
+
 # an abort aimed at a decoding job waits at least the channel buffer load of the
 # completion bound after the job's last input beat, so the job has left the input
 # stage and the model can resolve it from the record
@@ -55,6 +68,10 @@ class Traffic:
         self.results = Counter()
         self.records_checked = 0
         self.lengths_run = []
+
+        # the channel of each pushed job by tag, and the outcomes of good jobs by channel
+        self.channels = defaultdict(deque)
+        self.outcomes = Counter()
 
     # tags
 
@@ -151,14 +168,18 @@ class Traffic:
         bits = self.rng.integers(0, 2, job.block_len - degree)
         return crc_appended(bits, degree, poly, init)
 
-    def snr(self, job):
-        kept = bin(job.punct_mask & ((1 << 3 * job.punct_period) - 1)).count("1")
-        rate_penalty = 3.0 * (1.0 - kept / (3.0 * job.punct_period))
-        return float(self.rng.uniform(0.3, 3.5)) + rate_penalty
+    def channel(self, job):
+        kept = bin(job.punct_mask & ((1 << 3 * job.punct_period) - 1)).count("1") / (3.0 * job.punct_period)
+        waterfall = ACCURACY_DB - 10.0 * math.log10(kept) + RATE_EXTRA_DB * (1.0 - kept)
+        waterfall += RESCALE_DB * abs(job.rescale)
+        if self.rng.random() < HARD_SHARE:
+            return waterfall + float(self.rng.uniform(*HARD_MARGIN_DB)), "hard"
+        return waterfall + float(self.rng.uniform(*CLEAN_MARGIN_DB)), "clean"
 
-    async def push(self, job):
+    async def push(self, job, channel=None):
         tb = self.tb
         rng = self.rng
+        self.channels[job.tag].append((channel, job.iter_cap))
         accepted = tb.each(lambda model: model.push(job))
         assert all(accepted), f"model refused the push of tag {job.tag}"
 
@@ -193,8 +214,9 @@ class Traffic:
         length = self.lengths[sel]
         tb.next_tag = self.fresh_tag()
         job = tb.job(length, **self.fields(length, sel))
-        await self.push(job)
-        beats = tb.block_of(job, self.snr(job), u=self.message(job))
+        ebn0, channel = self.channel(job)
+        await self.push(job, channel)
+        beats = tb.block_of(job, ebn0, u=self.message(job))
         last = await self.send(job, beats)
         self.users[sel].append(job.tag)
         self.lengths_run.append(length)
@@ -390,10 +412,33 @@ class Traffic:
         await tb.check_after_reset()
 
     def count_results(self):
-        # reset clears the bench's records, so they are counted first
+        # reset clears the bench's records, so they are counted first. Tags are unique among
+        # unfinished jobs, so the records of one tag come in push order.
         for record in self.tb.records:
             self.results[record.result] += 1
+            channel, cap = self.channels[record.tag].popleft() if self.channels[record.tag] else (None, 0)
+            if channel is None:
+                continue
+            self.outcomes[channel, "jobs"] += 1
+            if record.result == CONVERGED:
+                self.outcomes[channel, "converged"] += 1
+                if record.halves < 2 * cap + 1:
+                    self.outcomes[channel, "early"] += 1
+            elif record.result == CAP:
+                self.outcomes[channel, "capped"] += 1
         self.records_checked += len(self.tb.records)
+        self.channels.clear()
+
+    def shares(self):
+        parts = []
+        for channel in ("clean", "hard"):
+            jobs = self.outcomes[channel, "jobs"]
+            counts = {name: self.outcomes[channel, name] for name in ("converged", "early", "capped")}
+            text = ", ".join(f"{name} {count} ({count / max(jobs, 1):.0%})" for name, count in counts.items())
+            parts.append(f"{channel} {jobs} jobs: {text}")
+        total = sum(self.outcomes[channel, "jobs"] for channel in ("clean", "hard"))
+        converged = sum(self.outcomes[channel, "converged"] for channel in ("clean", "hard"))
+        return f"good jobs {total}, converged {converged} ({converged / max(total, 1):.0%}); " + "; ".join(parts)
 
     # one table load and the jobs that follow it
 
@@ -469,6 +514,7 @@ async def mixed_traffic(dut):
         traffic.jobs_after_reset,
         sorted(traffic.lengths_run),
     )
+    tb.log.info("channel shares: %s", traffic.shares())
     assert traffic.resets and traffic.jobs_after_reset, "no job decoded after a reset"
     for result in (CONVERGED, CAP, ABORTED, CONFIG_ERROR, TABLE_ERROR):
         if EPOCHS > max(FIRST_KIND):
