@@ -124,6 +124,37 @@ Three aborts are aimed at half 4 (D1), half 7 (D2) and half 0 of a 31-half job. 
 requires an aborted record without a packet and the next job intact, and it
 logs the half that was reached.
 
+``abort`` and ``crc_final`` run at one engine and on the shipped builds with
+two engines (W = 16, L = 5, K up to 1,024) and with eight engines at the
+defaults. The final-check cases are timed from the ports and from figures of
+the interface specification, never from internal signals, and each case then
+checks in the iteration controller that the check fell where it was aimed. The
+cases at start and at the barrier use a long job of K = 16,384, the capped and
+aborted cases one of K = 4,096, and every case K = 1,024 at two engines.
+``random_aborts`` runs 24 rounds at one engine and 16 on the other builds.
+
+A check that passes at start or at the D2 barrier needs the long job's final
+check (at most ceil(K / 16) + 18 cycles) to outlast the short job's first four
+halves (at least S + 3W cycles each). At two engines that is 82 cycles against
+320, so these two cases are skipped there. A run that forced them at two
+engines saw the short job's check pass during its half 3. For the case at
+start both packets are sent at once. For the case at the barrier the short job
+first runs with a failing CRC (another initial value), alone and then sent at
+once behind the long job. Its half 4 starts at the later of its D2 barrier and
+the end of its delayed check, so the difference of the two record times gives
+the delay after the long packet at which barrier and check meet, and the
+passing job is sent with that delay. Alone, its packet follows the push by 100
+cycles, because a job that the input stage has not yet taken starts 18 cycles
+later after its packet than one that awaits it.
+
+For the aborted check an undisturbed run of the same block gives the cycle of
+its record after its last input beat. The abort is written (51 + ceil(K / 16))
+/ 2 cycles before that cycle. The pass comes at most 48 cycles before the
+record (the hand-over that the completion bound leaves after the load and the
+final check, and two cycles for ``irq_o``), the abort may act three cycles
+after its write, and the check starts at least ceil(K / 16) cycles before the
+pass. The write therefore falls inside the check for K above 816.
+
 ================================================================ ================================================ ===========
 Feature or rule                                                  Test                                             Status
 ================================================================ ================================================ ===========
@@ -172,7 +203,7 @@ stability stop, a wrong CRC, stability alone
 All-erased blocks end at the cap with every stop rule            ``crc: all_erased``                              pass
 K of 6144 with CRC followed by four CRC jobs of K = 40           ``crc: long_then_short``                         pass
 Contradictory LLRs at saturation with a rescale of +3            ``crc: contradictory_llrs``                      pass
-Only check of a cap-1 K = 16,384 job ends after the hand-over    ``crc_final: capped_check_after_stop``           pass
+Only check of a cap-1 K = 4,096 job ends after the hand-over     ``crc_final: capped_check_after_stop``           pass
 Final check of a long job ends under the next job, whose own     ``crc_final: delayed_check_passes_at_start``     pass
 passing check waits and ends it at start
 Passing check in the cycle of the following D2 barrier           ``crc_final: delayed_check_passes_at_barrier``   pass
@@ -303,6 +334,18 @@ stability stop, the CRC stop with a random degree, polynomial and initial
 value, and a puncturing pattern of period 1 to 16 with junk past the period.
 Most CRC jobs carry a message whose CRC passes. Reserved descriptor bits carry
 junk, and the staging registers are read back at times.
+
+The channel quality of a good job starts from the accuracy of the model,
+BER 1e-4 at 0.92 dB for log-MAP at K = 1,024 and rate 1/3 (``make accuracy``).
+The noise is set for rate 1/3, so a pattern that keeps a fraction f of the
+bits adds 10 log10(1 / f) dB, and 1.5 (1 - f) dB more for the weaker punctured
+code. Every step of rescale adds 0.7 dB, because it saturates or coarsens the
+stored LLRs. 70 % of the jobs are drawn 1 to 3 dB above this level and 30 %
+from 1.5 dB below to 0.5 dB above it. In the model alone, on two draws of 200
+jobs from this distribution, 47 and 48 % of the good jobs converged, and a
+fifth to a quarter of those near the waterfall. A job without a stop rule, or
+with a CRC that cannot pass, never converges. The log gives the converged,
+early (before the last half) and capped shares of both groups.
 
 Between the good jobs an epoch places configuration and table errors, aborts,
 sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record

@@ -1,11 +1,13 @@
+import math
+
 import cocotb
 import numpy as np
 import pytest
 from cocotb import start_soon
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from dv.tests.top.tb import Bench, Block, build_id, channel_llrs, describe, random_table, run_top
-from dv.tests.top.tb_multi import fast_table_load, labelled_seed
+from dv.tests.top.tb import Bench, Block, build_id, build_params, channel_llrs, describe, random_table, run_top
+from dv.tests.top.tb_multi import StreamWatch, fast_table_load, labelled_seed
 from dv.tests.top.tb_periph import PeriphBench, crc_appended
 from dv.tests.top.test_top_queues import DEPTH
 
@@ -20,9 +22,23 @@ ST_START = 1
 ST_RUN = 2
 ST_FINISH = 4
 
-LONG = 16384
+# the delayed checks need the longest final check, the other cases only a long one
+LONG = min(16384, build_params().max_block_len)
+MEDIUM = min(4096, build_params().max_block_len)
 SHORT = 40
 CLEAN_DB = 4.0
+
+# one engine, and two and eight engines on the shipped builds that other modules share
+BUILDS = [
+    {"NUM_ENGINES": 1},
+    {"NUM_ENGINES": 2, "WINDOW_LEN": 16, "LLR_WIDTH": 5, "MAX_BLOCK_LEN": 1024},
+    {"NUM_ENGINES": 8},
+]
+
+# the pass of a check reaches the completion queue within the hand-over that the completion
+# bound leaves after the load and the final check (64 - 18 cycles), and irq_o follows it
+# within two cycles
+HANDOVER_CYCLES = 46 + 2
 
 CRC = dict(crc_en=True, crc_degree=24, crc_poly=0x864CFB, crc_init=0x5A5A5A)
 
@@ -38,6 +54,25 @@ def crc_block(tb, job, name):
     u, rng = crc_message(tb, job, name)
     llrs = channel_llrs(transmitted_bits(encode(u, job, tb.tables[job.table_sel]), job), CLEAN_DB, rng)
     return Block(job, name, CLEAN_DB, u, llrs, pack_beats(llrs, job.tag))
+
+
+def delayed_check_fits(params):
+    # the long job's final check takes at most ceil(K / 16) + 18 cycles and the short job's
+    # own check ceil(40 / 16) + 18, while each of the short job's four halves before its D2
+    # barrier takes at least S + 3W cycles
+    window = params.window_len
+    segment = window * math.ceil(SHORT / (params.num_engines * window))
+    checks = math.ceil(LONG / 16) + 18 + math.ceil(SHORT / 16) + 18
+    return 4 * (segment + 3 * window) < checks
+
+
+DELAYED_CHECK_FITS = delayed_check_fits(build_params())
+DELAYED_CHECK_REASON = "the long job's final check ends before the short job can reach its D2 barrier"
+
+
+async def until(tb, cycle):
+    while tb.cycle < cycle:
+        await RisingEdge(tb.dut.clk_i)
 
 
 # cycles of check starts, check results and barriers in the iteration controller
@@ -72,17 +107,19 @@ class CheckWatch:
                 self.events.append(("barrier", cycle, state, half))
 
 
-async def bench(dut, name):
+async def bench(dut, name, length=LONG):
     tb = await Bench.create(dut, name)
     watch = CheckWatch(tb)
     start_soon(watch.run())
-    await fast_table_load(tb, 0, random_table(LONG, labelled_seed(tb, "long table")))
+    tb.ports = StreamWatch(tb)
+    start_soon(tb.ports.run())
+    await fast_table_load(tb, 0, random_table(length, labelled_seed(tb, "long table")))
     await tb.load_random_table(1, SHORT)
     return tb, watch
 
 
-def long_job(tb):
-    return tb.new_job(LONG, iter_cap=1, soft_en=True, **CRC)
+def long_job(tb, length=LONG):
+    return tb.new_job(length, iter_cap=1, soft_en=True, **CRC)
 
 
 def short_job(tb):
@@ -96,29 +133,33 @@ def expect_converged(tb, record, halves):
     )
 
 
-async def run_long_then_short(tb, watch, lead):
-    # the short job's packet follows the long job's final check start by lead cycles, which
-    # sets where the short job's decoding stands when its own first check may run
-    first = await tb.submit(crc_block(tb, long_job(tb), f"long {lead}"))
-    second_block = crc_block(tb, short_job(tb), f"short {lead}")
-    second = await tb.submit(second_block, send=False)
-    expect_converged(tb, first, 3)
-    expect_converged(tb, second, 3)
+async def run_long_then_short(tb, crc_init=None, delay=None):
+    # the same blocks every time, with the short job's packet sent at once or delay cycles
+    # after the long job's last input beat. A changed CRC init makes its checks fail.
+    long_record = await tb.submit(crc_block(tb, long_job(tb), "long"))
+    expect_converged(tb, long_record, 3)
+    block = crc_block(tb, short_job(tb), "short")
+    if crc_init is not None:
+        block.job = block.job.replace(crc_init=crc_init)
+    short_record = await tb.submit(block, send=delay is None)
 
-    while not any(event[3] == 2 for event in watch.of("check")):
+    while long_record.job.tag not in tb.ports.last_in:
         await RisingEdge(tb.dut.clk_i)
-    await ClockCycles(tb.dut.clk_i, lead)
-    await tb.send(second, second_block)
+    origin = tb.ports.last_in[long_record.job.tag]
+    if delay is not None:
+        await until(tb, origin + delay)
+        await tb.send(short_record, block)
     await tb.wait_jobs()
     await ClockCycles(tb.dut.clk_i, 50)
+    return short_record, tb.ports.irq_rise - origin
 
 
 @cocotb.test()
 async def capped_check_after_stop(dut):
-    tb, watch = await bench(dut, "capped_check_after_stop")
+    tb, watch = await bench(dut, "capped_check_after_stop", MEDIUM)
 
     # the only check of a cap of 1 ends after the hand-over, and no job follows
-    record = await tb.submit(crc_block(tb, long_job(tb), "alone"))
+    record = await tb.submit(crc_block(tb, long_job(tb, MEDIUM), "alone"))
     expect_converged(tb, record, 3)
     await tb.finish()
 
@@ -127,12 +168,15 @@ async def capped_check_after_stop(dut):
     assert not watch.of("converged"), "the final check was taken by the head"
 
 
+@cocotb.skipif(not DELAYED_CHECK_FITS, reason=DELAYED_CHECK_REASON)
 @cocotb.test()
 async def delayed_check_passes_at_start(dut):
     tb, watch = await bench(dut, "delayed_check_passes_at_start")
 
-    # the short job's D2 ends long before the long job's final check, so its D1 waits at start
-    await run_long_then_short(tb, watch, 0)
+    # both packets go at once, so the short job starts when the long job hands over, and its
+    # D2 ends long before the long job's final check, so its D1 waits at start
+    record, _ = await run_long_then_short(tb)
+    expect_converged(tb, record, 3)
     await tb.finish()
 
     done = watch.of("tail_done")
@@ -141,24 +185,41 @@ async def delayed_check_passes_at_start(dut):
     assert [event[2:4] for event in converged] == [(ST_START, 4)], f"passing checks {converged}, expected one at start"
 
 
+@cocotb.skipif(not DELAYED_CHECK_FITS, reason=DELAYED_CHECK_REASON)
 @cocotb.test()
 async def delayed_check_passes_at_barrier(dut):
     tb, watch = await bench(dut, "delayed_check_passes_at_barrier")
 
-    # a reference run gives the gap between the short job's passing check and its D2 barrier,
-    # and the packet is then held back by that gap so that both fall in one cycle
-    await run_long_then_short(tb, watch, 0)
-    converged = watch.of("converged")[0][1]
-    barrier = [event[1] for event in watch.of("barrier") if event[3] == 3][0]
-    lead = converged - barrier
-    assert lead > 0, f"the reference check passed {barrier - converged} cycles before the D2 barrier"
+    # with failing checks the short job's half 4 starts at the later of its D2 barrier and
+    # the end of its delayed check, and its record follows by a fixed time. Sent at once
+    # it waits for the check, and sent alone it waits for nothing, which gives the delay
+    # at which the barrier meets the check.
+    failing = CRC["crc_init"] ^ 1
+    alone = crc_block(tb, short_job(tb), "short")
+    alone.job = alone.job.replace(crc_init=failing)
+    record = await tb.submit(alone, send=False)
+
+    # the packet waits until the input stage has taken the job, as it has behind the long job
+    await ClockCycles(dut.clk_i, 100)
+    sent = tb.cycle
+    await tb.send(record, alone)
+    await tb.wait_jobs()
+    await ClockCycles(dut.clk_i, 50)
+    own = tb.ports.irq_rise - sent
+
+    _, waited = await run_long_then_short(tb, crc_init=failing)
+    delay = waited - own
+    tb.log.info("short job record %d cycles after its packet alone, %d after the long packet waiting", own, waited)
+    assert delay > 0, f"the short job's record came {own} cycles after its packet alone and {waited} when it waited"
 
     watch.clear()
-    await run_long_then_short(tb, watch, lead)
+    record, _ = await run_long_then_short(tb, delay=delay)
+    expect_converged(tb, record, 3)
     await tb.finish()
     converged = watch.of("converged")
     assert [event[2:] for event in converged] == [(ST_RUN, 3, True)], (
-        f"passing checks {converged} with the packet {lead} cycles later, expected one at the D2 barrier"
+        f"passing checks {converged} with the packet {delay} cycles after the long packet, "
+        "expected one at the D2 barrier"
     )
 
 
@@ -194,18 +255,32 @@ async def aborted_check_after_handover(dut):
     tb = await PeriphBench.create(dut, "aborted_check_after_handover")
     watch = CheckWatch(tb)
     start_soon(watch.run())
-    await tb.load_random(0, LONG, fast=True)
+    ports = StreamWatch(tb)
+    start_soon(ports.run())
+    await tb.load_random(0, MEDIUM, fast=True)
 
-    # the abort cuts the D2 after the first writing D1 while that D1's check still runs, so
-    # the job reaches the tail as aborted and the passing check turns it into converged
-    job = tb.new_job(LONG, iter_cap=4, **CRC)
-    await tb.submit_job(job, CLEAN_DB, u=crc_message(tb, job, "aborted")[0])
-    for _ in range(LONG * 4):
-        if watch.of("check"):
-            break
+    # the same block runs once undisturbed, and its record marks the end of the check of
+    # its first writing D1 (half 2), which takes at least ceil(K / 16) cycles
+    job = tb.new_job(MEDIUM, iter_cap=4, **CRC)
+    u = crc_message(tb, job, "aborted")[0]
+    rng = np.random.default_rng(labelled_seed(tb, "aborted channel"))
+    llrs = channel_llrs(transmitted_bits(encode(u, job, tb.tables[0]), job), CLEAN_DB, rng)
+    await tb.submit_job(job, llrs=llrs)
+    reference = await tb.wait_record(job.tag)
+    assert reference.result == CONVERGED and reference.halves == 3, f"model gave {reference}"
+    passed = ports.irq_rise - ports.last_in[job.tag]
+    await ClockCycles(dut.clk_i, 200)
+    watch.clear()
+
+    # the abort then cuts the D2 after half 2 while that check still runs, so the job reaches
+    # the tail as aborted and the passing check turns it into converged. The aim falls before
+    # the pass for the longest hand-over and after half 2 for the shortest check.
+    lead = (HANDOVER_CYCLES + 3 + math.ceil(MEDIUM / 16)) // 2
+    job = tb.new_job(MEDIUM, iter_cap=4, **CRC)
+    await tb.submit_job(job, llrs=llrs)
+    while job.tag not in ports.last_in:
         await RisingEdge(dut.clk_i)
-    assert watch.of("check"), "the first writing D1 started no check"
-    await ClockCycles(dut.clk_i, 50)
+    await until(tb, ports.last_in[job.tag] + passed - lead)
     await tb.abort(job.tag, decoding=True)
     record = await tb.wait_record(job.tag)
     await tb.finish()
@@ -216,7 +291,6 @@ async def aborted_check_after_handover(dut):
     assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
 
 
-# the cases are timed for one engine, so the sweep builds do not run this file
-@pytest.mark.parametrize("parameters", [{"NUM_ENGINES": 1}], ids=build_id)
+@pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
 def test_top_crc_final(parameters):
     run_top(__file__, parameters)
