@@ -345,7 +345,10 @@ from 1.5 dB below to 0.5 dB above it. In the model alone, on two draws of 200
 jobs from this distribution, 47 and 48 % of the good jobs converged, and a
 fifth to a quarter of those near the waterfall. A job without a stop rule, or
 with a CRC that cannot pass, never converges. The log gives the converged,
-early (before the last half) and capped shares of both groups.
+early (before the last half) and capped shares of both groups. In
+``make test`` (seed 1, 10 epochs) 12 of the 22 good jobs that were not aborted
+converged, 9 of them before the last half, against 6 of 29 with the former
+uniform draw from 0.3 to 3.5 dB.
 
 Between the good jobs an epoch places configuration and table errors, aborts,
 sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record
@@ -371,6 +374,13 @@ load of the completion bound) after the last beat of a packet of three or more
 beats was taken, so the job has left the input stage. It may find the job
 loaded, decoding or finished, and the model resolves it from the halves in the
 record, as in ``abort``.
+
+A wider aim is possible with the same model. ``abort: random_aborts`` writes
+aborts at any time to any unfinished job, and the readings of the testbench
+resolve every one of them at one, two and eight engines. The random test has
+not been run with such aborts. A packet of one or two beats would still need
+care, because it can sit in the input buffer while its job waits for a channel
+buffer, which the ports do not tell from loading.
 
 ``make test`` runs seed 1 with 10 epochs. ``make regress`` runs more epochs
 on more seeds outside CI, one seed after another, for example
