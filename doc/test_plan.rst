@@ -144,8 +144,8 @@ once behind the long job. Its half 4 starts at the later of its D2 barrier and
 the end of its delayed check, so the difference of the two record times gives
 the delay after the long packet at which barrier and check meet, and the
 passing job is sent with that delay. Alone, its packet follows the push by 100
-cycles, because a job that the input stage has not yet taken starts 18 cycles
-later after its packet than one that awaits it.
+cycles, because at eight engines a job that the input stage has not yet taken
+was seen to start 18 cycles later after its packet than one that awaits it.
 
 For the aborted check an undisturbed run of the same block gives the cycle of
 its record after its last input beat. The abort is written (51 + ceil(K / 16))
