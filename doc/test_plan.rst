@@ -342,13 +342,14 @@ bits adds 10 log10(1 / f) dB, and 1.5 (1 - f) dB more for the weaker punctured
 code. Every step of rescale adds 0.7 dB, because it saturates or coarsens the
 stored LLRs. 70 % of the jobs are drawn 1 to 3 dB above this level and 30 %
 from 1.5 dB below to 0.5 dB above it. In the model alone, on two draws of 200
-jobs from this distribution, 47 and 48 % of the good jobs converged, and a
-fifth to a quarter of those near the waterfall. A job without a stop rule, or
-with a CRC that cannot pass, never converges. The log gives the converged,
-early (before the last half) and capped shares of both groups. In
-``make test`` (seed 1, 10 epochs) 12 of the 22 good jobs that were not aborted
-converged, 9 of them before the last half, against 6 of 29 with the former
-uniform draw from 0.3 to 3.5 dB.
+jobs from this distribution decoded by a script that is not kept in the
+repository, 47 and 48 % of the good jobs converged, and a fifth to a quarter
+of those near the waterfall. A job without a stop rule, or with a CRC that
+cannot pass, never converges. The log gives the converged, early (before the
+last half) and capped shares of both groups. In ``make test`` (seed 1, 10
+epochs) 12 of the 22 good jobs that were not aborted converged, 9 of them
+before the last half, against 6 of 29 with the former uniform draw from 0.3 to
+3.5 dB. Seeds 2 and 3 (10 epochs) converged 12 of 27 and 15 of 26.
 
 Between the good jobs an epoch places configuration and table errors, aborts,
 sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record
