@@ -70,6 +70,11 @@ CPL_POP when empty, TBL_DATA with no load open and TBL_OPEN      ``registers: re
 with a length out of range give PSLVERR
 STATUS counts, CPL is read only, ``irq_o`` follows IRQ_ENABLE,   ``registers: completion_queue_and_irq``        pass
 CPL0 and CPL1 read 0 when the queue is empty
+VERSION reads release 1.0 after reset and after writes, its      ``version: version_register``                  pass
+unaligned offsets give PSLVERR
+Jobs of the blocks, back-to-back, CRC and stopping tests on the  ``macros``                                     pass
+PDK macro models with every x random, at (2, 16, 5, 1,024) and
+(8, 32, 8, 16,384)
 K of 40, 41, 1000 and 6144, terminated and unterminated, with    ``blocks: block_lengths``                      pass
 the stability stop
 K of 16384, terminated and unterminated, with stream pauses      ``long: longest_block``                        pass
