@@ -483,9 +483,11 @@ module atd_siso
     assign write = alpha_write && fwd_tok_q[2].parity == 1'(b);
     assign read  = alpha_read && bwd_tok_q[BwdB3].parity == 1'(b);
 
+    // a macro also at a WindowLen of 16, where the array is no larger than the flop limit
     atd_ram_sp #(
-        .Depth(WindowLen),
-        .Width(AlphaWidth)
+        .Depth      (WindowLen),
+        .Width      (AlphaWidth),
+        .MaxFlopBits(0)
     ) u_alpha_ram (
         .clk_i  (clk_i),
         .en_i   (write || read),

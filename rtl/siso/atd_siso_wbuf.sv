@@ -202,6 +202,8 @@ module atd_siso_wbuf
   end
 
   // window buffers
+  // every array goes into a macro in the macro build, however small, because in flops each
+  // would take a thousand cells or more for little or no saving in area
   logic [ChanWidth-1:0] chan_rdata[NumWindowBufs];
   ext_word_t rsp_rdata[NumWindowBufs];
 
@@ -221,8 +223,9 @@ module atd_siso_wbuf
     end
 
     atd_ram_1r1w #(
-        .Depth(WindowLen),
-        .Width(ChanWidth)
+        .Depth      (WindowLen),
+        .Width      (ChanWidth),
+        .MaxFlopBits(0)
     ) u_chan_ram (
         .clk_i  (clk_i),
         .we_i   (cap_q.valid && cap_q.buf_idx == buf_idx_t'(b)),
@@ -236,8 +239,9 @@ module atd_siso_wbuf
     );
 
     atd_ram_1r1w #(
-        .Depth(WindowLen),
-        .Width($bits(ext_word_t))
+        .Depth      (WindowLen),
+        .Width      ($bits(ext_word_t)),
+        .MaxFlopBits(0)
     ) u_rsp_ram (
         .clk_i  (clk_i),
         .we_i   (rsp_valid_q && rsp_buf == buf_idx_t'(b)),
@@ -279,8 +283,9 @@ module atd_siso_wbuf
   end
 
   atd_ram_1r1w #(
-      .Depth(WindowLen),
-      .Width(BndWidth)
+      .Depth      (WindowLen),
+      .Width      (BndWidth),
+      .MaxFlopBits(0)
   ) u_bnd_ram (
       .clk_i  (clk_i),
       .we_i   (bnd_we_q),

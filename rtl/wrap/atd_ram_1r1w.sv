@@ -1,8 +1,10 @@
 module atd_ram_1r1w #(
-    parameter int unsigned Depth    = 256,
-    parameter int unsigned Width    = 32,
+    parameter int unsigned Depth       = 256,
+    parameter int unsigned Width       = 32,
     // clear where every word is taken in the cycle after its read, to leave out the hold flops
-    parameter bit          HoldRead = 1'b1
+    parameter bit          HoldRead    = 1'b1,
+    // largest array kept in flops in the macro build, where the flow refuses larger ones
+    parameter int unsigned MaxFlopBits = 4096
 ) (
     input  logic                     clk_i,
     input  logic                     we_i,
@@ -14,11 +16,12 @@ module atd_ram_1r1w #(
 );
 
 `ifdef ATD_ASAP7_MACROS
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacros = Depth * Width > FlopMaxBits;
+  localparam bit MacroBuild = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacroBuild = 1'b0;
 `endif
+
+  localparam bit UseMacros = MacroBuild && Depth * Width > MaxFlopBits;
 
   typedef struct packed {
     int unsigned depth;

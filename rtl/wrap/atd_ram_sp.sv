@@ -1,6 +1,8 @@
 module atd_ram_sp #(
     parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32
+    parameter int unsigned Width = 32,
+    // largest array kept in flops in the macro build, where the flow refuses larger ones
+    parameter int unsigned MaxFlopBits = 4096
 ) (
     input  logic                     clk_i,
     input  logic                     en_i,
@@ -11,11 +13,12 @@ module atd_ram_sp #(
 );
 
 `ifdef ATD_ASAP7_MACROS
-  localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacros = Depth * Width > FlopMaxBits;
+  localparam bit MacroBuild = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacroBuild = 1'b0;
 `endif
+
+  localparam bit UseMacros = MacroBuild && Depth * Width > MaxFlopBits;
 
   typedef struct packed {
     int unsigned depth;

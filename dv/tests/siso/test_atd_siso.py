@@ -1,6 +1,8 @@
+import os
 import random
 import sys
 from pathlib import Path
+from unittest import mock
 
 import cocotb
 import numpy as np
@@ -8,7 +10,8 @@ import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from dv.common.runner import run_cocotb, sim_parameters
+from dv.common import runner
+from dv.common.runner import REPO, run_cocotb, sim_parameters
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -516,10 +519,13 @@ async def abort_then_next_job(dut):
     await run_halves(harness, block, 5, "after abort")
 
 
-@pytest.mark.parametrize(
-    "engines, window, llr_width, max_len",
-    [(1, 32, 8, 1024), (1, 48, 6, 1024), (1, 16, 5, 2048), (2, 64, 8, 1024), (8, 16, 7, 1024)],
-)
+PARAMETER_SETS = [(1, 32, 8, 1024), (1, 48, 6, 1024), (1, 16, 5, 2048), (2, 64, 8, 1024), (8, 16, 7, 1024)]
+
+# the macro build runs at one set, or at every set with ATD_SISO_MACROS=all
+MACRO_SETS = PARAMETER_SETS if os.environ.get("ATD_SISO_MACROS") == "all" else [(1, 16, 5, 2048)]
+
+
+@pytest.mark.parametrize("engines, window, llr_width, max_len", PARAMETER_SETS)
 def test_atd_siso(engines, window, llr_width, max_len):
     run_cocotb(
         __file__,
@@ -527,3 +533,19 @@ def test_atd_siso(engines, window, llr_width, max_len):
         parameters={"NumEngines": engines, "WindowLen": window, "LlrWidth": llr_width, "MaxBlockLen": max_len},
         sources=SOURCES,
     )
+
+
+# the engine on the macro models, whose read data is x after a cycle without a read, with x
+# turned into random values so that a word taken at the wrong time shows as a mismatch
+@pytest.mark.parametrize("engines, window, llr_width, max_len", MACRO_SETS)
+def test_atd_siso_macros(engines, window, llr_width, max_len):
+    models = sorted((REPO / "rtl" / "wrap" / "asap7").glob("*.v"))
+    assert models, "no macro models in rtl/wrap/asap7"
+    with mock.patch.object(runner, "BUILD", runner.BUILD / "macros"):
+        run_cocotb(
+            __file__,
+            toplevel="atd_siso_tb",
+            parameters={"NumEngines": engines, "WindowLen": window, "LlrWidth": llr_width, "MaxBlockLen": max_len},
+            sources=SOURCES + [str(model.relative_to(REPO)) for model in models],
+            build_args=["-DATD_ASAP7_MACROS", "--x-assign", "unique"],
+        )

@@ -17,9 +17,16 @@ RANDOM_CYCLES = 3000
 def check_branch(dut):
     params = sim_parameters()
     macros = os.environ.get("ATD_RAM_VARIANT") == "macros"
-    expect_macros = macros and params["Depth"] * params["Width"] > FLOP_MAX_BITS
+    max_flop_bits = params.get("MaxFlopBits", FLOP_MAX_BITS)
+    expect_macros = macros and params["Depth"] * params["Width"] > max_flop_bits
     branch = "gen_macros" if expect_macros else "gen_flops"
     assert hasattr(dut, branch), f"{dut._name} did not elaborate {branch}"
+
+    # the one macro of a single-tile array, where the test names it
+    macro = os.environ.get("ATD_RAM_MACRO")
+    if expect_macros and macro:
+        tile = dut.gen_macros.gen_row[0].gen_col[0]
+        assert hasattr(tile, macro), f"{dut._name} did not pick {macro}"
 
 
 def pick_address(depth):
@@ -157,6 +164,22 @@ UNHELD = [
     ("atd_ram_1r1w", 128, 144),
     ("atd_ram_1r1w", 200, 100),
 ]
+# the engine's arrays at the shipped window lengths 16 to 64 and llr widths 5 to 8, all in
+# macros, with the macro the least area picks for each single tile
+ENGINE_SIZES = [
+    ("atd_ram_1r1w", 16, 24, True, "gen_32x46"),
+    ("atd_ram_1r1w", 16, 11, True, "gen_32x46"),
+    ("atd_ram_1r1w", 32, 30, True, "gen_32x46"),
+    ("atd_ram_1r1w", 32, 18, True, "gen_32x46"),
+    ("atd_ram_1r1w", 48, 26, True, "gen_64x64"),
+    ("atd_ram_1r1w", 64, 11, True, "gen_64x64"),
+    ("atd_ram_1r1w", 16, 18, False, "gen_32x46"),
+    ("atd_ram_1r1w", 32, 11, False, "gen_32x46"),
+    ("atd_ram_1r1w", 48, 18, False, "gen_64x64"),
+    ("atd_ram_1r1w", 64, 28, False, "gen_64x64"),
+    ("atd_ram_sp", 16, 256, True, "gen_64x256"),
+    ("atd_ram_sp", 48, 256, True, "gen_64x256"),
+]
 TESTCASES = {"atd_ram_sp": "single_port_random", "atd_ram_1r1w": "one_read_one_write_random"}
 
 
@@ -166,6 +189,17 @@ TESTCASES = {"atd_ram_sp": "single_port_random", "atd_ram_1r1w": "one_read_one_w
     [(*size, True) for size in SIZES] + [(*size, False) for size in UNHELD],
 )
 def test_ram_wrappers(toplevel, depth, width, hold, variant):
+    run_wrapper(toplevel, {"Depth": depth, "Width": width} | ({} if hold else {"HoldRead": 0}), variant)
+
+
+@pytest.mark.parametrize("variant", ["flops", "macros"])
+@pytest.mark.parametrize("toplevel, depth, width, hold, macro", ENGINE_SIZES)
+def test_ram_wrappers_engine(toplevel, depth, width, hold, macro, variant):
+    parameters = {"Depth": depth, "Width": width, "MaxFlopBits": 0}
+    run_wrapper(toplevel, parameters | ({} if hold else {"HoldRead": 0}), variant, macro)
+
+
+def run_wrapper(toplevel, parameters, variant, macro=None):
     sources = [f"rtl/wrap/{toplevel}.sv"]
     build_args = []
     if variant == "macros":
@@ -178,12 +212,12 @@ def test_ram_wrappers(toplevel, depth, width, hold, variant):
     # gets its own build folder because run_cocotb names folders by parameters only
     with (
         mock.patch.object(runner, "BUILD", runner.BUILD / "ramtest" / variant),
-        mock.patch.dict(os.environ, {"ATD_RAM_VARIANT": variant}),
+        mock.patch.dict(os.environ, {"ATD_RAM_VARIANT": variant, "ATD_RAM_MACRO": macro or ""}),
     ):
         run_cocotb(
             __file__,
             toplevel=toplevel,
-            parameters={"Depth": depth, "Width": width} | ({} if hold else {"HoldRead": 0}),
+            parameters=parameters,
             sources=sources,
             testcase=TESTCASES[toplevel],
             build_args=build_args,
