@@ -123,6 +123,22 @@ produces the extrinsic values. The fifth buffer lets the reads of window s+1
 issue while the responses of window s are still arriving. The rotation stalls as
 a whole when the write network refuses a value.
 
+In the macro build the window buffers, the boundary buffer and both alpha
+buffers are placed in macros at every window length (``MaxFlopBits`` set to 0
+on their wrappers), although most of them are smaller than the 4,096 bits up to
+which the wrappers otherwise use flops. A channel, response or boundary array
+takes one ``fakeregfile_32x46`` at W = 16 and 32 and one ``fakeregfile_64x64``
+at W = 48 and 64, and an alpha buffer one ``fakeram7_64x256``. In flops even the
+smallest of them, the 16-word response array, takes 1,007 cells and 140 µm²
+(``make synth SYNTH_DESIGN=atd_ram_1r1w VERILOG_TOP_PARAMS="Depth 16 Width
+11"``), against 210 µm² for a ``fakeregfile_32x46`` with its 2 µm halo. The
+area is close and the cells decide, because the engine's cell count is what
+keeps it from being laid out. At its defaults the engine synthesizes to 80,393
+cells and 16 macros, against 120,650 cells and 5 macros with these buffers in
+flops (``make synth SYNTH_DESIGN=atd_siso``). The window buffers keep the read
+hold flops, because a recursion unit that reads a word just before a stall
+takes it only when the rotation moves on.
+
 The add-compare-select loop keeps the selected maximum and the max* correction
 of each state in separate registers. The next step adds metric, correction and
 branch metric through a carry-save stage and computes the candidate difference

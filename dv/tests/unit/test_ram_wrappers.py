@@ -192,11 +192,11 @@ def test_ram_wrappers(toplevel, depth, width, hold, variant):
     run_wrapper(toplevel, {"Depth": depth, "Width": width} | ({} if hold else {"HoldRead": 0}), variant)
 
 
-@pytest.mark.parametrize("variant", ["flops", "macros"])
+# the flop build ignores MaxFlopBits, and the sizes above already run it
 @pytest.mark.parametrize("toplevel, depth, width, hold, macro", ENGINE_SIZES)
-def test_ram_wrappers_engine(toplevel, depth, width, hold, macro, variant):
+def test_ram_wrappers_engine(toplevel, depth, width, hold, macro):
     parameters = {"Depth": depth, "Width": width, "MaxFlopBits": 0}
-    run_wrapper(toplevel, parameters | ({} if hold else {"HoldRead": 0}), variant, macro)
+    run_wrapper(toplevel, parameters | ({} if hold else {"HoldRead": 0}), "macros", macro)
 
 
 def run_wrapper(toplevel, parameters, variant, macro=None):
