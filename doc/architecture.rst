@@ -134,10 +134,13 @@ smallest of them, the 16-word response array, takes 1,007 cells and 140 µm²
 11"``), against 210 µm² for a ``fakeregfile_32x46`` with its 2 µm halo. The
 area is close and the cells decide, because the engine's cell count is what
 keeps it from being laid out. At its defaults the engine synthesizes to 80,393
-cells and 16 macros, against 120,650 cells and 5 macros with these buffers in
-flops (``make synth SYNTH_DESIGN=atd_siso``). The window buffers keep the read
-hold flops, because a recursion unit that reads a word just before a stall
-takes it only when the rotation moves on.
+cells and 16 macros, against 123,412 cells and 5 macros with these buffers in
+flops, and at the sizes of the layout build to 84,777 cells and 13 macros,
+against 140,096 cells and none (``make synth SYNTH_DESIGN=atd_siso``, the
+second with ``VERILOG_TOP_PARAMS="NumEngines 2 WindowLen 16 LlrWidth 5
+MaxBlockLen 64"``). The window buffers keep the read hold flops, because a
+recursion unit that reads a word just before a stall takes it only when the
+rotation moves on.
 
 The add-compare-select loop keeps the selected maximum and the max* correction
 of each state in separate registers. The next step adds metric, correction and
