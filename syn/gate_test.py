@@ -70,7 +70,7 @@ def main():
         build_dir=build_dir,
         test_dir=build_dir,
         seed=os.environ.get("COCOTB_RANDOM_SEED", "1"),
-        extra_env={"ATD_PARAMETERS": json.dumps(params)},
+        extra_env={"ATD_PARAMETERS": json.dumps(params), "ATD_NETLIST": str(netlist)},
     )
 
     total, failed = get_results(results)
