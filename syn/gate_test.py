@@ -9,6 +9,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[1]
 MACROS = REPO / "rtl" / "wrap" / "asap7"
+TESTS = ("gate_controls_from_x", "gate_decode")
 
 
 def fail(message):
@@ -64,19 +65,28 @@ def main():
         timescale=("1ns", "1ps"),
         always=True,
     )
-    results = runner.test(
-        test_module="dv.tests.gate.gate_top",
-        hdl_toplevel="atd_top",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        seed=os.environ.get("COCOTB_RANDOM_SEED", "1"),
-        extra_env={"ATD_PARAMETERS": json.dumps(params), "ATD_NETLIST": str(netlist)},
-    )
-
-    total, failed = get_results(results)
-    if total == 0 or failed:
+    # each test starts its own simulation, so each starts from x
+    total = 0
+    failed = 0
+    for test in TESTS:
+        results = runner.test(
+            test_module="dv.tests.gate.gate_top",
+            hdl_toplevel="atd_top",
+            build_dir=build_dir,
+            test_dir=build_dir,
+            seed=os.environ.get("COCOTB_RANDOM_SEED", "1"),
+            extra_env={"ATD_PARAMETERS": json.dumps(params), "ATD_NETLIST": str(netlist)},
+            test_filter=rf"\.{test}$",
+            results_xml=f"{test}.xml",
+        )
+        ran, lost = get_results(results)
+        if ran != 1:
+            fail(f"{test} ran {ran} tests, see {build_dir}")
+        total += ran
+        failed += lost
+    if failed:
         fail(f"{failed} of {total} gate-level tests failed, see {build_dir}")
-    print(f"gate_test: {total} gate-level test passed on {netlist.name} ({params})")
+    print(f"gate_test: {total} gate-level tests passed on {netlist.name} ({params})")
 
 
 if __name__ == "__main__":

@@ -6,7 +6,7 @@ from pathlib import Path
 import cocotb
 from cocotb import start_soon
 from cocotb.handle import Deposit
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from dv.tests.top.tb import Bench
 
@@ -79,3 +79,29 @@ async def gate_decode(dut):
     # cycle a second
     await tb.run_job(2.0, BLOCK_LEN, iter_cap=1, soft_en=True)
     await tb.finish(quiet_cycles=50)
+
+
+@cocotb.test()
+async def gate_controls_from_x(dut):
+    # The whole decode runs from x, so the control outputs are checked through it as well. The
+    # sink holds tready low, because the decisions can be x where the gates let an unused x
+    # through, and the test ends at the first beat offered.
+    tb = Bench(dut, "gate_controls_from_x")
+    tb.sink.pause = True
+    start_soon(watch_controls(tb))
+    await tb.reset()
+
+    await tb.load_random_table(0, BLOCK_LEN)
+    record = await tb.run_job(2.0, BLOCK_LEN, iter_cap=1, soft_en=True)
+    for _ in range(record.bound):
+        await RisingEdge(dut.clk_i)
+        if dut.m_axis_tvalid_o.value.is_resolvable and int(dut.m_axis_tvalid_o.value):
+            break
+    else:
+        raise AssertionError(f"no output beat within {record.bound} cycles")
+
+    framing = ("m_axis_tlast_o", "m_axis_tid_o", "m_axis_tuser_o")
+    unknown = [name for name in framing if not getattr(dut, name).value.is_resolvable]
+    assert not unknown, f"{', '.join(unknown)} unknown on the first beat"
+    assert int(dut.m_axis_tid_o.value) == record.job.tag, "first beat carries another tag"
+    assert not tb.errors, tb.errors[0]
