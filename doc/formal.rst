@@ -62,14 +62,16 @@ k-induction of depth 24 were stopped after 10 and 9 minutes without a result.
 
 The offer bound of the read network needs no marked read. Each engine counts the
 cycles in which its offer is refused (valid high, ready low) and the harness
-checks that count against AcceptBound. Its strengthening sits under
-``FV_ACCEPT`` instead of ``FV_INDUCTION`` and holds the request and response
+checks that count against AcceptBound under ``FV_ACCEPT``. Its strengthening
+sits under ``FV_ACCEPT_INDUCTION`` and holds the request and response
 counts, the arbiter masks, the fact that a full request queue was not granted
 in the cycle before, and for every loaded hold register the cycles it can still
 stay loaded. These are one cycle if its queue has room, the turns of the bank
 arbiter plus two if a response entry is free, and otherwise the turns of the
-response arbiter plus P + 2. The count plus this remainder must stay within
-AcceptBound.
+response arbiter plus P + 2, or 2P + 2 when the queue is full with no
+response waiting. The count plus this remainder must stay within AcceptBound.
+The task that shows the bound is reached leaves the strengthening out, so it
+fails only on the count itself.
 
 Environment
 -----------
@@ -256,7 +258,8 @@ Limits
   at two engines only, except its offer bound, which is also proved at four
   and eight.
 * The read bound of 21 cycles and the write bound of 11 cycles are proved but
-  not shown to be reached. The read offer bound is reached at two engines only. The bounds of the network specification at other
-  sizes are checked in simulation only.
+  not shown to be reached. The read offer bound is shown to be reached at two
+  engines only. The bounds of the network specification at other sizes are
+  checked in simulation only.
 * The order proof of the descriptor queue at Depth 3 passes but takes about
   4 minutes with ``abc pdr``, so ``make formal`` runs it at Depth 2.

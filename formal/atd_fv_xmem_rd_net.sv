@@ -489,7 +489,7 @@ module atd_fv_xmem_rd_net
 `endif
 `endif
 
-`ifdef FV_ACCEPT
+`ifdef FV_ACCEPT_INDUCTION
   // strengthening for the offer bound, counts and arbiter pointers
   for (genvar b = 0; b < P; b++) begin : gen_accept_count
     always_comb begin

@@ -1,6 +1,7 @@
 # safety, bound: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
-# accept, accept4, accept8: unbounded, k-induction of depth 3 with the strengthening in FV_ACCEPT
-# reach: bmc of depth 16 with the offer bound one below the proved one, expected to fail
+# accept, accept4, accept8: unbounded, k-induction of depth 3 with the strengthening in
+# FV_ACCEPT_INDUCTION
+# reach: bmc of depth 16 of the offer bound alone, one below the proved one, expected to fail
 [tasks]
 safety
 bound
@@ -22,9 +23,9 @@ smtbmc yices
 [script]
 safety: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_COUNT -D FV_FLUSH -G NumEngines=2 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 bound: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_BOUND -G NumEngines=2 -G BankDepth=4 -G ReadBound=21 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
-accept: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=2 -G BankDepth=4 -G AcceptBound=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
-accept4: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=4 -G BankDepth=4 -G AcceptBound=8 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
-accept8: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=8 -G BankDepth=4 -G AcceptBound=16 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+accept: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=2 -G BankDepth=4 -G AcceptBound=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+accept4: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=4 -G BankDepth=4 -G AcceptBound=8 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+accept8: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=8 -G BankDepth=4 -G AcceptBound=16 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 reach: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=2 -G BankDepth=4 -G AcceptBound=3 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 prep -top atd_fv_xmem_rd_net
 
