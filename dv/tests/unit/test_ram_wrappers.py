@@ -165,18 +165,20 @@ UNHELD = [
     ("atd_ram_1r1w", 200, 100),
 ]
 # the engine's arrays at the shipped window lengths 16 to 64 and llr widths 5 to 8, all in
-# macros, with the macro the least area picks for each single tile
+# macros, with the macro the least area picks for each single tile, and the same tiles without
+# the hold flops, which no engine array leaves out
 ENGINE_SIZES = [
-    ("atd_ram_1r1w", 16, 24, True, "gen_32x46"),
+    ("atd_ram_1r1w", 16, 27, True, "gen_32x46"),
     ("atd_ram_1r1w", 16, 11, True, "gen_32x46"),
-    ("atd_ram_1r1w", 32, 30, True, "gen_32x46"),
+    ("atd_ram_1r1w", 32, 33, True, "gen_32x46"),
     ("atd_ram_1r1w", 32, 18, True, "gen_32x46"),
-    ("atd_ram_1r1w", 48, 26, True, "gen_64x64"),
+    ("atd_ram_1r1w", 48, 29, True, "gen_64x64"),
+    ("atd_ram_1r1w", 64, 31, True, "gen_64x64"),
     ("atd_ram_1r1w", 64, 11, True, "gen_64x64"),
     ("atd_ram_1r1w", 16, 18, False, "gen_32x46"),
     ("atd_ram_1r1w", 32, 11, False, "gen_32x46"),
     ("atd_ram_1r1w", 48, 18, False, "gen_64x64"),
-    ("atd_ram_1r1w", 64, 28, False, "gen_64x64"),
+    ("atd_ram_1r1w", 64, 33, False, "gen_64x64"),
     ("atd_ram_sp", 16, 256, True, "gen_64x256"),
     ("atd_ram_sp", 48, 256, True, "gen_64x256"),
 ]
