@@ -72,9 +72,15 @@ STATUS counts, CPL is read only, ``irq_o`` follows IRQ_ENABLE,   ``registers: co
 CPL0 and CPL1 read 0 when the queue is empty
 VERSION reads release 1.0 after reset and after writes, its      ``version: version_register``                  pass
 unaligned offsets give PSLVERR
-Jobs of the blocks, back-to-back, CRC and stopping tests on the  ``macros``                                     pass
-PDK macro models with every x random, at (2, 16, 5, 1,024) and
-(8, 32, 8, 16,384)
+Mixed lengths, back-to-back jobs, CRC stop, soft output and      ``macros``                                     pass
+stability stop on the PDK macro models with every x random, at
+(2, 16, 5, 1,024) and (8, 32, 8, 16,384), and the block lengths
+test at eight engines only, because its 6,144-bit block exceeds
+the two-engine build
+The engine bit-exact on the PDK macro models with every x        ``atd_siso: test_atd_siso_macros``             pass
+random at (1, 16, 5, 2,048). The other engine parameter sets,
+among them the 64-word macros of W 48 and 64, run only with
+``ATD_SISO_MACROS=all``, to keep CI short
 K of 40, 41, 1000 and 6144, terminated and unterminated, with    ``blocks: block_lengths``                      pass
 the stability stop
 K of 16384, terminated and unterminated, with stream pauses      ``long: longest_block``                        pass
@@ -139,9 +145,9 @@ aborted cases one of K = 4,096, and every case K = 1,024 at two engines.
 ``random_aborts`` runs 24 rounds at one engine and 16 on the other builds.
 
 A check that passes at start or at the D2 barrier needs the long job's final
-check (at most ceil(K / 16) + 18 cycles) to outlast the short job's first four
-halves (at least S + 3W cycles each). At two engines that is 82 cycles against
-320, so these two cases are skipped there. A run that forced them at two
+check and the short job's own (at most ceil(K / 16) + 18 cycles each) to
+outlast the short job's first four halves (at least S + 3W cycles each). At two
+engines that is 103 cycles against 320, so these two cases are skipped there. A run that forced them at two
 engines saw the short job's check pass during its half 3. For the case at
 start both packets are sent at once. For the case at the barrier the short job
 first runs with a failing CRC (another initial value), alone and then sent at
@@ -353,8 +359,8 @@ of those near the waterfall. A job without a stop rule, or with a CRC that
 cannot pass, never converges. The log gives the converged, early (before the
 last half) and capped shares of both groups. In ``make test`` (seed 1, 10
 epochs) 12 of the 22 good jobs that were not aborted converged, 9 of them
-before the last half, against 6 of 29 with the former uniform draw from 0.3 to
-3.5 dB. Seeds 2 and 3 (10 epochs) converged 12 of 27 and 15 of 26.
+before the last half, where a uniform draw from 0.3 to 3.5 dB converges 6 of
+29. Seeds 2 and 3 (10 epochs) converged 12 of 27 and 15 of 26.
 
 Between the good jobs an epoch places configuration and table errors, aborts,
 sink stalls of 200 to 4,000 cycles, changes of the IRQ causes that the record

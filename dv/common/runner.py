@@ -22,9 +22,10 @@ CHECK_ARGS = ["--assert", "--x-initial", "unique"]
 # line coverage also gives the if, else and ?: branch points, user coverage the cover properties
 BUILD_ARGS = [*CHECK_ARGS, "--coverage-line", "--coverage-user"]
 
-# the macro builds put every RAM array above the threshold into the PDK macro models. Each x
+# the macro builds put every RAM array above its flop limit into the PDK macro models. Each x
 # they drive and each word never written is a random value, fixed for the run by the seed.
-# They collect no coverage, which would add a quarter to the eight-engine compile.
+# The top-level macro builds collect no coverage, which would add a quarter to the
+# eight-engine compile.
 MACRO_ARGS = [*CHECK_ARGS, "-DATD_ASAP7_MACROS", "--x-assign", "unique"]
 
 

@@ -3,7 +3,7 @@ module atd_ram_1r1w #(
     parameter int unsigned Width       = 32,
     // clear where every word is taken in the cycle after its read, to leave out the hold flops
     parameter bit          HoldRead    = 1'b1,
-    // largest array kept in flops in the macro build, where the flow takes no more than the default
+    // largest array kept in flops in the macro build, whose flow refuses any above the default
     parameter int unsigned MaxFlopBits = 4096
 ) (
     input  logic                     clk_i,

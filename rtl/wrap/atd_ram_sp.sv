@@ -1,7 +1,7 @@
 module atd_ram_sp #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
-    // largest array kept in flops in the macro build, where the flow takes no more than the default
+    // largest array kept in flops in the macro build, whose flow refuses any above the default
     parameter int unsigned MaxFlopBits = 4096
 ) (
     input  logic                     clk_i,
