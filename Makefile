@@ -130,9 +130,10 @@ synth:
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing \
 	  OPENROAD_EXE=$$(command -v sta)
 
-# layout of the reduced builds through the whole flow, each checked by its reports, then the
-# gate-level test of the reduced top's netlist, started from x in Icarus
-PNR_CONFIGS ?= engine
+# layout unit by unit through the whole flow, each checked by its reports, then the gate-level
+# tests of the reduced top's netlist, started from x in Icarus. The whole reduced top and the
+# whole engine (PNR_CONFIGS=layout, engine) need more memory than 20 GB.
+PNR_CONFIGS ?=
 PNR_UNITS ?= atd_ilv atd_iter_ctrl atd_out_stage atd_regs atd_in_stage atd_xmem
 PNR_ENGINE_UNITS ?= atd_acs
 PNR_CORES ?= 4
