@@ -91,12 +91,21 @@ if {![file isfile $results/6_final.spef]} {
 }
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
+# the register to register slack leaves out the port budgets, which decide a unit laid out alone
 set timing {}
 foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -path_delay max -corner $corner -group_path_count 1]
+  if {$paths eq ""} {
+    fail "no register to register path at $corner"
+  }
+  # read before the next timing query, which frees the path
+  set internal [get_property [lindex $paths 0] slack]
   lappend timing [list $corner \
     [sta::worst_slack -corner $corner -max] \
     [sta::total_negative_slack -corner $corner -max] \
-    [sta::worst_slack -corner $corner -min]]
+    [sta::worst_slack -corner $corner -min] \
+    $internal]
 }
 
 puts "$::env(DESIGN_NAME) ($::env(FLOW_VARIANT)), clock period $period ps"
@@ -108,10 +117,10 @@ foreach step $usage {
 puts [format "  %-24s %10d" "nets routed" $routed]
 puts [format "  %-24s %10d" "nets unrouted" $unrouted]
 puts [format "  %-24s %10d" "drc violations" [expr {int($drc)}]]
-puts [format "  %-24s %10s %10s %10s" corner "setup wns" "setup tns" "hold ws"]
+puts [format "  %-24s %10s %10s %10s %10s" corner "setup wns" "setup tns" "hold ws" "reg to reg"]
 foreach row $timing {
-  lassign $row corner setup tns hold
-  puts [format "  %-24s %10.1f %10.1f %10.1f" $corner $setup $tns $hold]
+  lassign $row corner setup tns hold internal
+  puts [format "  %-24s %10.1f %10.1f %10.1f %10.1f" $corner $setup $tns $hold $internal]
 }
 puts [format "  %-24s %10.1f" "area, um2" $area]
 puts [format "  %-24s %10d" cells [expr {int($cells)}]]
@@ -124,7 +133,7 @@ if {$drc != 0} {
   lappend failed "drc violations"
 }
 foreach row $timing {
-  lassign $row corner setup tns hold
+  lassign $row corner setup tns hold internal
   if {$setup < 0} {
     lappend failed "setup at $corner"
   }

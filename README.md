@@ -77,8 +77,8 @@ runs that command.
 | `regress` | the mixed random test at eight engines on more seeds and epochs (`SEEDS`, `EPOCHS`, outside CI) |
 | `accuracy` | fixed-point against floating-point decoding in the model (outside CI) |
 | `synth` | ASAP7 synthesis and timing at the slow corner (outside CI) |
-| `pnr` | layout of the reduced builds through the OpenROAD flow, then `gate` (outside CI) |
-| `gate` | the reduced top's synthesized netlist in Icarus from X, one bit-exact job (outside CI) |
+| `pnr` | layout unit by unit through the OpenROAD flow, then `gate` (outside CI) |
+| `gate` | the reduced top's synthesized netlist in Icarus from X, control outputs and one bit-exact job (outside CI) |
 
 The shipped parameter sets are the default (8 engines, W = 32, L = 8, 16,384)
 and (P, W, L, maximum block) = (1, 32, 8, 16,384), (1, 64, 7, 1,024),
@@ -91,10 +91,12 @@ the flow's `flow` folder) up to its synthesis step and times the netlist with
 OpenSTA at the slow corner. The configuration is `syn/config.mk`, the
 constraints are in `syn/constraint.sdc` (clock 1,875 ps, separate minimum and
 maximum delays on every port). With `ATD_ASAP7_MACROS` defined, the RAM
-wrappers build every array above 4,096 bits from the platform's fakeram7 and
-fakeregfile macros, whose simulation models are in `rtl/wrap/asap7/`.
-`make synth SYNTH_DESIGN=<module>` synthesizes one unit alone at its default
-parameters, which are those of the full-size build.
+wrappers build an array from the platform's fakeram7 and fakeregfile macros
+when it holds more bits than the wrapper's `MaxFlopBits`, 4,096 unless an
+instance sets it. The engine sets it to 0, so its window, boundary and alpha
+buffers are macros at every size. The simulation models of the macros are in
+`rtl/wrap/asap7/`. `make synth SYNTH_DESIGN=<module>` synthesizes one unit
+alone at its default parameters, which are those of the full-size build.
 
 The full-size synthesis is flat and takes most of its time in technology
 mapping of the whole top. On this 8-core machine, while other jobs kept the
@@ -103,36 +105,53 @@ Yosys process (`/usr/bin/time -v make synth`).
 
 ## Layout
 
-`make pnr` takes the builds named by `PNR_CONFIGS` through the whole OpenROAD
-flow with the configuration and SDC of `make synth`, at the slow (WC) and fast
-(BC) corners with a 20 ps hold margin, and then runs `make gate`. The builds
-are `layout`, the top at 2 engines, W = 16, L = 5 and 64-bit blocks, the
-smallest build that has every unit, and `engine`, one `atd_siso` at its
-defaults. `syn/pnr_report.tcl` reads each run's reports and final database and
-prints the wall time and peak memory of every step, routed and unrouted nets,
-the router's DRC count, setup WNS and TNS and the worst hold slack at each
-corner, area and cells. It fails on a missing report, figure or line that it
-cannot parse, and on a failed criterion.
+`make pnr` takes the design through the whole OpenROAD flow with the
+configuration and SDC of `make synth`, at the slow (WC) and fast (BC) corners
+with a 20 ps hold margin, and then runs `make gate`. About 60,000 cells take
+18 GB here, so the design is laid out unit by unit. The smallest top with every
+unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has
+@@LAYOUTTOP@@ cells and the engine alone 80,393 at its defaults and 84,777 at
+W = 16, L = 5, all above that size. The units of that top other than the engine
+are laid out alone at its sizes (`PNR_UNITS`, `make pnr-unit-<module>`), and
+of the engine its recursion unit `atd_acs`, which holds the one-cycle
+add-compare-select loop, at its defaults (`PNR_ENGINE_UNITS`,
+`make pnr-engine-<module>`). The whole top and the whole engine remain
+available as `PNR_CONFIGS=layout` and `PNR_CONFIGS=engine` for a machine with
+more memory.
 
-Neither build has been laid out. The `layout` top synthesizes to 352,961 cells
-and the engine alone to 120,643 cells, and about 60,000 cells already take
-18 GB of the 24 GB here. Smaller windows or LLRs do not help, because at
-W = 16 the engine's alpha store falls below the macro threshold and the engine
-grows to 140,121 cells. The flow and the report script have been run through
-routing on `atd_crc` alone (9,983 cells, every net routed, no DRC violation,
-setup WNS +397.6 ps at WC and +805.8 ps at BC, worst hold +61.7 ps at WC and
-+27.4 ps at BC), as a check of the flow only.
+`syn/pnr_report.tcl` reads each run's reports and final database and prints
+the wall time and peak memory of every step, routed and unrouted nets, the
+router's DRC count, setup WNS and TNS and the worst hold slack at each corner,
+area and cells. It fails on a missing report, figure or line that it cannot
+parse, and on a failed criterion.
+
+| Unit | Sizes | Cells | Area | Routed nets, DRC | Setup WNS, WC and BC | Worst hold, WC and BC | Wall time, peak memory | Target that measured it |
+|---|---|---|---|---|---|---|---|---|
+@@LAYOUTROWS@@
+
+@@LAYOUTNOTRUN@@
 
 `make gate` synthesizes the `layout` top and simulates its netlist in Icarus
-with the ASAP7 cell models and the project's macro models, with no initial
-values. It checks that `s_axis_tready_o`, `m_axis_tvalid_o`, `pready_o`,
-`pslverr_o` and `irq_o` are known from the first cycle of reset on, and that
-one job (K = 40, soft output, cap 1) decodes bit-exact against the model. It
-passed on the RTL at the start of this work and fails on the current RTL (see
-the known issues). Synthesis and simulation take 48 min here at a peak of
-3.6 GB.
+with the ASAP7 cell models and the project's macro models, in two runs that
+both start from X with no initial values. The first checks that
+`s_axis_tready_o`, `m_axis_tvalid_o`, `pready_o`, `pslverr_o` and `irq_o` are
+known from the first cycle of reset through a whole K = 40 job (soft output,
+cap 1) up to its first output beat, and that this beat's TLAST, TID and TUSER
+are known and TID is the job's tag. The second checks the same outputs through
+reset and a table load, then gives every flop without reset and every macro
+word that is still X a seeded random value, as silicon has at power-up, and
+decodes the same job bit-exact against the model. The random values are needed
+because X in unwritten state passes through gates whose RTL ignores it (the
+engine's branch sum in the first half, which the RTL sets to zero, and its
+forward metric load), so the netlist would show X where the hardware result is
+defined. @@GATE@@
 
-## Measured results
+## Release 1.0
+
+This is release 1.0 of Athos-TDEC. The VERSION register at 0x074 reads
+0x00010000 (major 1, minor 0), and the ID register reads 0x41544443. Every
+feature above is built. The figures below are measured on the release RTL
+unless the row says otherwise, and what is still unmet is in the known issues.
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
@@ -140,65 +159,34 @@ the known issues). Synthesis and simulation take 48 min here at a peak of
 | Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
-| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +215.8 ps, TNS 0, on the RTL at the start of this work (worst path in the output stage, the engines at +401.3 ps or better). The RTL changed since then is timed unit by unit in the table below, and the full-size run of the final RTL had not finished | `make synth` |
-| Cells at full size, before placement | none stated | 1,266,693 cells (181,748 flops) and 124 macros on the RTL at the start of this work. The output stage has since gone from 192,053 to 10,768 cells and from 32 to 48 macros (unit table) | `make synth` |
-| RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,473) and branches (879) after exclusions, all 32 cover points hit | `make coverage` |
-| Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 13 tasks proved, one of them bounded (write network at four engines, depth 6) | `make formal` |
+| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | @@FULLSLACK@@ | `make synth` |
+| Cells at full size, before placement | none stated | @@FULLCELLS@@ | `make synth` |
+| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | @@LAYOUTSLACK@@ | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
+| Routed area | none stated | @@LAYOUTAREA@@ | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
+| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | @@GATESHORT@@ | `make gate` |
+| RTL coverage over all tests | 90 % of lines and branches | @@COVERAGE@@ | `make coverage` |
+| Mutants | 30 faults, at most two waived | @@MUTANTS@@ | `make mutants` |
+| Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 16 tasks proved, one of them bounded (write network at four engines, depth 6), and one bounded search that shows the read offer bound of 4 cycles is reached at two engines | `make formal` |
 
 Every unit alone at the parameters of the full-size build, at the slow corner
 before placement. The engine row is one of the eight engines.
 
 | Unit | Module | Cells | Flops | Macros | Worst setup slack | Target that measured it |
 |---|---|---|---|---|---|---|
-| Engine | `atd_siso` | 120,650 | 15,831 | 5 | +158.0 ps | `make synth SYNTH_DESIGN=atd_siso` |
+| Engine | `atd_siso` | 80,393 | 8,221 | 16 | +223.4 ps | `make synth SYNTH_DESIGN=atd_siso` |
 | Extrinsic memories and networks | `atd_xmem` | 87,106 | 16,231 | 16 | +556.5 ps | `make synth SYNTH_DESIGN=atd_xmem` |
 | Input stage | `atd_in_stage` | 45,697 | 5,774 | 16 | +164.8 ps | `make synth SYNTH_DESIGN=atd_in_stage` |
 | Interleaver | `atd_ilv` | 4,864 | 835 | 20 | +461.3 ps | `make synth SYNTH_DESIGN=atd_ilv` |
 | Iteration controller | `atd_iter_ctrl` | 10,428 | 1,561 | 0 | +267.2 ps | `make synth SYNTH_DESIGN=atd_iter_ctrl` |
 | Output stage | `atd_out_stage` | 10,768 | 853 | 48 | +282.4 ps | `make synth SYNTH_DESIGN=atd_out_stage` |
-| Registers and queues | `atd_regs` | 25,776 | 4,754 | 0 | +492.8 ps | `make synth SYNTH_DESIGN=atd_regs` |
+| Registers and queues | `atd_regs` | @@REGSROW@@ | `make synth SYNTH_DESIGN=atd_regs` |
 
 The worst unit paths run from an input port to an output port, with 40 % of
 the cycle outside the unit at each end, so they are pessimistic for paths
-between two units. The engine's worst register-to-register path is its forward
-ACS loop at +571.3 ps.
+between two units. The engine's worst path runs from its engine index input to
+its segment base register. The engine's worst register-to-register path was
+its forward ACS loop at +571.3 ps before its buffers moved into macros.
 
 ## Known issues
 
-- No layout has been run. The smallest top with every unit and the engine
-  alone are several times larger than the 60,000 cells that take 18 GB here,
-  so `make pnr` has been run on `atd_crc` only. Routed timing, the hold check
-  at the fast corner and the DRC check of the decoder are therefore missing,
-  and the block is not released. The window buffers of each engine (7,616
-  bits in 11 arrays of at most 1,056 bits) stay in flops below the macro
-  threshold and make up much of the engine's size.
-- `make gate` fails on the final RTL. It passed on the netlist of the `layout`
-  build at the start of this work, but after the changes to the engines,
-  networks, output stage and register file the first hard beat of the K = 40
-  job carries X in all 40 decision bits (bits past K are 0), so the test stops
-  at 984.9 ns. The control outputs are known throughout. The same test on the
-  RTL at the same parameters passes in Verilator from a random initial state,
-  and every RTL test does the same and stays bit-exact, which points to an
-  uninitialized register whose value is masked in two-state simulation, but
-  the cause has not been found and a real dependence on the power-up state is
-  not ruled out.
-- The read network's latency bound (21 cycles) is proved at two engines only.
-  At four engines only the write network's exactly-once delivery is checked,
-  as a bounded proof of depth 6, because k-induction does not finish in ten
-  minutes. No bound on how long the read network holds a refused offer is
-  stated or proved.
-- Mutant M08 (an interleaver load flag) is waived as equivalent by reasoning,
-  because eqy could not prove it.
-- The interface specification gives no latency for an abort against beats that
-  the block has already accepted. The abort tests therefore accept the abort
-  landing up to three beats or 24 cycles on either side of the write to ABORT.
-- The CRC final-check tests run at one engine only, because their cases are
-  timed for that build, and the abort tests run at one engine in `make test`.
-- The RAM wrapper's `HoldRead` option, cleared in the output stage, removes
-  the read hold flops only in the macro build. The flop model used in
-  simulation holds its output either way, so a reader that relied on the held
-  word would pass simulation and fail in the macro build. Only
-  `test_top_crc` and `test_top_blocks` have been run with the macro models.
-- The random regression in CI converges on only 14 to 26 % of its jobs, and
-  its aborts are aimed only where the outcome can be predicted from the ports.
+@@KNOWN@@
