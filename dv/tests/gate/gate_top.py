@@ -15,13 +15,12 @@ CONTROL_OUTPUTS = ("s_axis_tready_o", "m_axis_tvalid_o", "pready_o", "pslverr_o"
 
 # flip-flop and latch cells without a set or reset pin, and the net on their output pin
 FLOP_CELL = re.compile(r"^\s*((?:DFF|SDF|DHL|DLL)\w*)\s+(\\\S+|\w+)\s*\((.*?)\);", re.MULTILINE | re.DOTALL)
-MACRO_CELL = re.compile(r"^\s*fake\w+\s+(\\\S+|\w+)\s*\(", re.MULTILINE)
 PIN = re.compile(r"\.(\w+)\(\s*(\\\S+\s|[^()\s]+)\s*\)")
 
 
-def unreset_flop_outputs(text):
+def unreset_flop_outputs(netlist):
     outputs = []
-    for match in FLOP_CELL.finditer(text):
+    for match in FLOP_CELL.finditer(Path(netlist).read_text()):
         pins = dict(PIN.findall(match.group(3)))
         if "RESETN" in pins or "SETN" in pins:
             continue
@@ -30,12 +29,8 @@ def unreset_flop_outputs(text):
             raise AssertionError(f"flop {match.group(2)} has no output pin")
         outputs.append(net.strip().lstrip("\\"))
     if not outputs:
-        raise AssertionError("no flops without reset found in the netlist")
+        raise AssertionError(f"no flops without reset found in {netlist}")
     return outputs
-
-
-def macro_instances(text):
-    return [name.lstrip("\\") for name in MACRO_CELL.findall(text)]
 
 
 async def watch_controls(tb):
@@ -47,16 +42,15 @@ async def watch_controls(tb):
             tb._fail(f"{', '.join(unknown)} unknown at cycle {tb.cycle}")
 
 
-async def give_power_up_state(tb, flop_outputs, macros):
-    # Every flop and macro word that is still x is given a random value, as it has in silicon.
-    # Left at x, its value leaks through gates that ignore it in the RTL (the engine's first-half
-    # branch sum and its metric load), so the netlist would show x where the hardware has a
-    # defined result.
+async def give_power_up_state(tb, flop_outputs):
+    # Every flop that is still x is given a random value, as it has in silicon. Left at x, its
+    # value leaks through gates that ignore it in the RTL (the engine's first-half branch sum
+    # and its metric load), so the netlist would show x where the hardware has a defined result.
     dut = tb.dut
     await FallingEdge(dut.clk_i)
     nets = {handle._name: handle for handle in dut}
-    missing = [name for name in flop_outputs + macros if name not in nets]
-    assert not missing, f"{len(missing)} flops or macros not found in the netlist, first {missing[0]}"
+    missing = [name for name in flop_outputs if name not in nets]
+    assert not missing, f"{len(missing)} flop outputs not found in the netlist, first {missing[0]}"
     power_up = random.Random(str(tb.seed("power-up state")))
     unknown = 0
     for name in flop_outputs:
@@ -65,22 +59,10 @@ async def give_power_up_state(tb, flop_outputs, macros):
             unknown += 1
     tb.log.info("%d of %d flops without reset still x, given a random value", unknown, len(flop_outputs))
 
-    words = 0
-    for name in macros:
-        memory = nets[name].mem
-        for index in range(len(memory)):
-            word = memory[index]
-            if not word.value.is_resolvable:
-                word.value = Deposit(power_up.getrandbits(len(word.value)))
-                words += 1
-    tb.log.info("%d words of %d macros still x, given a random value", words, len(macros))
-
 
 @cocotb.test()
 async def gate_decode(dut):
-    text = Path(os.environ["ATD_NETLIST"]).read_text()
-    flop_outputs = unreset_flop_outputs(text)
-    macros = macro_instances(text)
+    flop_outputs = unreset_flop_outputs(os.environ["ATD_NETLIST"])
 
     # the bench holds reset from time zero, so the outputs are checked from the first cycle
     tb = Bench(dut, "gate_decode")
@@ -91,7 +73,7 @@ async def gate_decode(dut):
     # the control outputs are checked from x through reset, register accesses and the table
     # load, and the state left unwritten gets its power-up values only then
     await tb.load_random_table(0, BLOCK_LEN)
-    await give_power_up_state(tb, flop_outputs, macros)
+    await give_power_up_state(tb, flop_outputs)
 
     # one short soft-output job, both engines busy, because icarus runs the netlist at about one
     # cycle a second
