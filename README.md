@@ -100,7 +100,7 @@ alone at its default parameters, which are those of the full-size build.
 
 The full-size synthesis is flat and takes most of its time in technology
 mapping of the whole top. On this 8-core machine, while other jobs kept the
-load between 5 and 20, it took 2 h 3 min of wall time with a peak of 4.5 GB in
+load between 5 and 20, it took 1 h 27 min of wall time with a peak of 4.3 GB in
 one Yosys process (`/usr/bin/time -v make synth`).
 
 ## Layout
@@ -173,8 +173,8 @@ below are measured on the release RTL unless the row says otherwise.
 | Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
-| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +358.4 ps, TNS 0, on the RTL before the engine's buffers moved into macros and before the VERSION register (worst path from `paddr_i` into the register file). The engine alone has +223.4 ps since then (unit table) | `make synth` |
-| Cells at full size, before placement | none stated | 1,083,428 cells (147,281 flops) and 140 macros on the same RTL. Each engine has since lost about 43,000 cells and gained 11 macros (unit table) | `make synth` |
+| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +293.1 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters) | `make synth` |
+| Cells at full size, before placement | none stated | 782,688 cells (90,934 flops) and 228 macros | `make synth` |
 | Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem` and `atd_iter_ctrl` (worst setup +196.6 ps at WC, worst hold +25.4 ps at BC). `atd_acs` misses setup on its port paths (-769.0 ps at WC) and has +512.5 ps register to register. The other units have not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
 | Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`) and 1,690.1 µm² (`atd_acs`), 1,770.6 µm² (`atd_iter_ctrl`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
 | Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact after power-up values are drawn for the flops left unknown (242,981 cells, 26 macros) | `make gate` |
@@ -220,10 +220,6 @@ its forward ACS loop at +571.3 ps before its buffers moved into macros.
   +512.5 ps at WC and +1,241.9 ps at BC, every net is routed with no DRC
   violation, and hold is met. This is the first layout attempt at the
   engine's critical loop, and no second has been made.
-- The full-size synthesis figure (+358.4 ps, 1,083,428 cells) is of the RTL
-  before the engine's buffers moved into macros and before the VERSION
-  register. A full-size run of the release RTL was started and had not
-  finished when these figures were written.
 - The gate-level bit-exact job starts from one seeded draw of power-up values
   for the flops without reset still unknown after the table load, because X
   in unwritten state passes through gates whose RTL ignores it. Macro words
