@@ -26,7 +26,8 @@ BUILD_ARGS = [*CHECK_ARGS, "--coverage-line", "--coverage-user"]
 # they drive and each word never written is a random value, fixed for the run by the seed.
 # The top-level macro builds collect no coverage, which would add a quarter to the
 # eight-engine compile.
-MACRO_ARGS = [*CHECK_ARGS, "-DATD_ASAP7_MACROS", "--x-assign", "unique"]
+MACRO_DEFINES = ["-DATD_ASAP7_MACROS", "--x-assign", "unique"]
+MACRO_ARGS = [*CHECK_ARGS, *MACRO_DEFINES]
 
 
 def read_filelist(path=FILELIST):

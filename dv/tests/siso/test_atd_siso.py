@@ -11,7 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from dv.common import runner
-from dv.common.runner import REPO, run_cocotb, sim_parameters
+from dv.common.runner import run_cocotb, sim_parameters
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -539,13 +539,11 @@ def test_atd_siso(engines, window, llr_width, max_len):
 # turned into random values so that a word taken at the wrong time shows as a mismatch
 @pytest.mark.parametrize("engines, window, llr_width, max_len", MACRO_SETS)
 def test_atd_siso_macros(engines, window, llr_width, max_len):
-    models = sorted((REPO / "rtl" / "wrap" / "asap7").glob("*.v"))
-    assert models, "no macro models in rtl/wrap/asap7"
     with mock.patch.object(runner, "BUILD", runner.BUILD / "macros"):
         run_cocotb(
             __file__,
             toplevel="atd_siso_tb",
             parameters={"NumEngines": engines, "WindowLen": window, "LlrWidth": llr_width, "MaxBlockLen": max_len},
-            sources=SOURCES + [str(model.relative_to(REPO)) for model in models],
-            build_args=["-DATD_ASAP7_MACROS", "--x-assign", "unique"],
+            sources=SOURCES + runner.macro_models(),
+            build_args=runner.MACRO_DEFINES,
         )

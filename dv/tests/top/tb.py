@@ -64,6 +64,7 @@ class Reg(enum.IntEnum):
     TBL_STATUS = 0x068
     TBL_LEN0 = 0x06C
     TBL_LEN1 = 0x070
+    VERSION = 0x074
 
 
 ID_VALUE = 0x41544443

@@ -4,7 +4,7 @@ import pytest
 from dv.tests.top.tb import BUILDS, Reg, Bench, build_id, run_top
 from dv.tests.top.test_top_registers import check_reset_values
 
-VERSION = 0x074
+VERSION = Reg.VERSION
 VERSION_VALUE = 1 << 16
 UNALIGNED = [0x075, 0x076, 0x077]
 
