@@ -65,3 +65,5 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(ATD_ROOT)/syn/repair_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ATD_ROOT)/syn/repair_timing.tcl
