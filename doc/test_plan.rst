@@ -137,34 +137,63 @@ logs the half that was reached.
 
 ``abort`` and ``crc_final`` run at one engine and on the shipped builds with
 two engines (W = 16, L = 5, K up to 1,024) and with eight engines at the
-defaults. The final-check cases are timed from the ports and from figures of
-the interface specification, never from internal signals, and each case then
-checks in the iteration controller that the check fell where it was aimed. The
-cases at start and at the barrier use a long job of K = 16,384, the capped and
-aborted cases one of K = 4,096, and every case K = 1,024 at two engines.
-``random_aborts`` runs 24 rounds at one engine and 16 on the other builds.
+defaults. The final-check cases are aimed from the ports and from figures of
+the interface specification. The cases at start and at the barrier use a long
+job of K = 16,384, the capped and aborted cases one of K = 4,096, and every
+case K = 1,024 at two engines. ``random_aborts`` runs 24 rounds at one engine
+and 16 on the other builds.
+
+Where a final check fell is confirmed at the ports where the interface
+specification allows it. The completion bound leaves 46 cycles for the
+hand-over to the completion queue after the load and the final check, and
+``irq_o`` follows the queue within two cycles, so a final check ends at most 48
+cycles before the rise of ``irq_o`` for its record. A job that converges at
+half 2 has run three halves of at least S + 3W cycles each before its passing
+check, and it decodes only after the last half of the job ahead. The long
+job's final check therefore ran under the short job when it ended after the
+popped record of the short job minus three such halves. In the aborted case a
+converged record of three halves shows that half 2 had ended when the abort
+acted, and an abort that acted (at most three cycles after its write) more
+than 48 cycles before the rise of ``irq_o`` found the check still running.
+
+The specification gives no port event for the end of a D2 half or for the
+hand-over inside the iteration controller, and it allows a packet to leave
+before the final check. Four checks therefore still read the controller: the
+pass at the start of half 4, the pass in the cycle of the D2 barrier, the pass
+before the hand-over while the completion queue is full, and the capped check
+that ends after the hand-over with nothing queued behind it. In the case before
+the hand-over the ports show the full completion queue (STATUS) after the
+three jobs have had their completion bounds.
 
 A check that passes at start or at the D2 barrier needs the long job's final
 check and the short job's own (at most ceil(K / 16) + 18 cycles each) to
-outlast the short job's first four halves (at least S + 3W cycles each). At two
-engines that is 103 cycles against 320, so these two cases are skipped there. A run that forced them at two
-engines saw the short job's check pass during its half 3. For the case at
-start both packets are sent at once. For the case at the barrier the short job
-first runs with a failing CRC (another initial value), alone and then sent at
-once behind the long job. Its half 4 starts at the later of its D2 barrier and
-the end of its delayed check, so the difference of the two record times gives
-the delay after the long packet at which barrier and check meet, and the
-passing job is sent with that delay. Alone, its packet follows the push by 100
-cycles, because at eight engines a job that the input stage has not yet taken
-was seen to start 18 cycles later after its packet than one that awaits it.
+outlast the short job's first four halves (at least S + 3W cycles each), since
+the short job starts after the long job's last half. At two engines that is
+103 cycles against 320, so these two cases cannot occur there and are
+skipped. No other choice helps. K is at most 1,024, a longer short job gains
+more on its halves than on its check, and the specification bounds the check
+without naming the streams. A held input or output backpressure only delays
+the short job, and a full completion queue delays records, not checks. A run that forced them at two engines saw the short job's
+check pass during its half 3. For the case at start both packets are sent at
+once. For the case at the barrier the short job first runs with a failing CRC
+(another initial value), alone and then sent at once behind the long job. Its
+half 4 starts at the later of its D2 barrier and the end of its delayed check,
+so the difference of the two record times gives the delay after the long
+packet at which barrier and check meet, and the passing job is sent with that
+delay. Alone, its packet follows the push by 100 cycles, because at eight
+engines a job that the input stage has not yet taken was seen to start 18
+cycles later after its packet than one that awaits it.
 
-For the aborted check an undisturbed run of the same block gives the cycle of
-its record after its last input beat. The abort is written (51 + ceil(K / 16))
-/ 2 cycles before that cycle. The pass comes at most 48 cycles before the
-record (the hand-over that the completion bound leaves after the load and the
-final check, and two cycles for ``irq_o``), the abort may act three cycles
-after its write, and the check starts at least ceil(K / 16) cycles before the
-pass. The write therefore falls inside the check for K above 816.
+For the aborted check a twin of the job with a cap of 1 runs the same block
+first. Its only check follows the same three halves with no D2 after it, as
+the aborted job's check does, and its record gives the cycle of the pass after
+the last input beat. The abort is written (51 + ceil(K / 16)) / 2 cycles before
+that cycle, because the check starts at least ceil(K / 16) cycles before the
+pass, and the write is started earlier by the host's write latency, timed by
+rewriting IRQ_ENABLE. The write therefore falls inside the check for K above
+816. An undisturbed twin with the job's own cap of 4 gave a record about five
+cycles later at two engines, which left one cycle of the 13 that K = 1,024
+allows.
 
 ================================================================ ================================================ ===========
 Feature or rule                                                  Test                                             Status

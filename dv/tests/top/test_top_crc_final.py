@@ -6,9 +6,9 @@ import pytest
 from cocotb import start_soon
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from dv.tests.top.tb import Bench, Block, build_id, build_params, channel_llrs, describe, random_table, run_top
-from dv.tests.top.tb_multi import StreamWatch, fast_table_load, labelled_seed
-from dv.tests.top.tb_periph import PeriphBench, crc_appended
+from dv.tests.top.tb import Bench, Block, Reg, build_id, build_params, channel_llrs, describe, random_table, run_top
+from dv.tests.top.tb_multi import StreamWatch, completion_bound, fast_table_load, labelled_seed, segments
+from dv.tests.top.tb_periph import IRQ_CPL, PeriphBench, crc_appended
 from dv.tests.top.test_top_queues import DEPTH
 
 from atd_model.encoder import encode, transmitted_bits  # noqa: E402
@@ -35,10 +35,12 @@ BUILDS = [
     {"NUM_ENGINES": 8},
 ]
 
-# the pass of a check reaches the completion queue within the hand-over that the completion
-# bound leaves after the load and the final check (64 - 18 cycles), and irq_o follows it
-# within two cycles
-HANDOVER_CYCLES = 46 + 2
+# The completion bound leaves 64 - 18 cycles for the hand-over to the completion queue after
+# the load and the final check. irq_o follows the queue within two cycles, and an abort acts
+# at most three cycles after its write.
+HANDOVER_CYCLES = 46
+IRQ_CYCLES = 2
+ABORT_CYCLES = 3
 
 CRC = dict(crc_en=True, crc_degree=24, crc_poly=0x864CFB, crc_init=0x5A5A5A)
 
@@ -57,17 +59,29 @@ def crc_block(tb, job, name):
 
 
 def delayed_check_fits(params):
-    # the long job's final check takes at most ceil(K / 16) + 18 cycles and the short job's
-    # own check ceil(40 / 16) + 18, while each of the short job's four halves before its D2
-    # barrier takes at least S + 3W cycles
+    # The job ahead ends its final check at most ceil(K / 16) + 18 cycles after its last
+    # half, and the short job's first check follows it by at most ceil(40 / 16) + 18. The
+    # short job starts after that last half, and each of its four halves up to the D2
+    # barrier takes at least S + 3W cycles. A longer short job gains more on its halves
+    # than on its check, and stalls lengthen neither check.
     window = params.window_len
     segment = window * math.ceil(SHORT / (params.num_engines * window))
     checks = math.ceil(LONG / 16) + 18 + math.ceil(SHORT / 16) + 18
     return 4 * (segment + 3 * window) < checks
 
 
+def delayed_check_reason(params):
+    window = params.window_len
+    segment = window * math.ceil(SHORT / (params.num_engines * window))
+    checks = math.ceil(LONG / 16) + 18 + math.ceil(SHORT / 16) + 18
+    return (
+        f"the final check ahead and the short job's own check end within {checks} cycles of its start, "
+        f"its D2 barrier comes at least {4 * (segment + 3 * window)} cycles after it"
+    )
+
+
 DELAYED_CHECK_FITS = delayed_check_fits(build_params())
-DELAYED_CHECK_REASON = "the long job's final check ends before the short job can reach its D2 barrier"
+DELAYED_CHECK_REASON = delayed_check_reason(build_params())
 
 
 async def until(tb, cycle):
@@ -75,7 +89,36 @@ async def until(tb, cycle):
         await RisingEdge(tb.dut.clk_i)
 
 
-# cycles of check starts, check results and barriers in the iteration controller
+# cycles in which irq_o rose and in which registers were written
+class PortTimes:
+    def __init__(self, tb):
+        self.tb = tb
+        self.irq_rises = []
+        self.writes = []
+
+    def rise_after(self, cycle):
+        return next((rise for rise in self.irq_rises if rise > cycle), None)
+
+    def write_after(self, address, cycle):
+        return next((seen for seen, written in self.writes if written == address and seen > cycle), None)
+
+    async def run(self):
+        dut = self.tb.dut
+        irq = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            cycle = self.tb.cycle
+            apb_write = int(dut.psel_i.value) and int(dut.penable_i.value) and int(dut.pwrite_i.value)
+            if apb_write and int(dut.pready_o.value):
+                self.writes.append((cycle, int(dut.paddr_i.value)))
+            now = int(dut.irq_o.value)
+            if now and not irq:
+                self.irq_rises.append(cycle)
+            irq = now
+
+
+# Where a check fell relative to a D2 barrier or to the hand-over of the iteration controller
+# shows at no port, so these cases still read the controller's state.
 class CheckWatch:
     def __init__(self, tb):
         self.tb = tb
@@ -96,15 +139,11 @@ class CheckWatch:
             cycle = self.tb.cycle
             state = int(ctrl.state_q.value)
             half = int(ctrl.half_q.value)
-            barrier = bool(int(ctrl.armed.value) and int(ctrl.barrier_q.value))
-            if int(ctrl.check_go.value):
-                self.events.append(("check", cycle, state, half))
             if int(ctrl.done_to_tail.value):
                 self.events.append(("tail_done", cycle, state, half))
             if int(ctrl.crc_converged.value):
+                barrier = bool(int(ctrl.armed.value) and int(ctrl.barrier_q.value))
                 self.events.append(("converged", cycle, state, half, barrier))
-            if state == ST_RUN and barrier:
-                self.events.append(("barrier", cycle, state, half))
 
 
 async def bench(dut, name, length=LONG):
@@ -113,6 +152,8 @@ async def bench(dut, name, length=LONG):
     start_soon(watch.run())
     tb.ports = StreamWatch(tb)
     start_soon(tb.ports.run())
+    tb.times = PortTimes(tb)
+    start_soon(tb.times.run())
     await fast_table_load(tb, 0, random_table(length, labelled_seed(tb, "long table")))
     await tb.load_random_table(1, SHORT)
     return tb, watch
@@ -130,6 +171,28 @@ def expect_converged(tb, record, halves):
     status = record.expected_status[0]
     assert (status >> 8) & 0x7 == CONVERGED and (status >> 12) & 0x1F == halves, (
         f"model gave {status:#x} for {describe(record.job)}, the case needs a clean block"
+    )
+
+
+def started_by(tb, job, entered_by):
+    # a job that converged at half 2 started its passing check after three halves of at
+    # least S + 3W cycles each
+    segment, _ = segments(job.block_len, tb.params)
+    return entered_by - 3 * (segment + 3 * tb.params.window_len)
+
+
+def expect_check_under_next_job(tb, origin, long_record, short_record):
+    # The long job's record entered the completion queue at most two cycles before irq_o
+    # rose, and its final check ended at most the hand-over before that. The short job
+    # decodes after the long job's last half, so a check that ends after the short job
+    # has started ends under it.
+    entered = tb.times.rise_after(origin) - IRQ_CYCLES
+    check_end = entered - HANDOVER_CYCLES
+    start = started_by(tb, short_record.job, short_record.status_at)
+    tb.log.info("long check ended by cycle %d or later, short job started by cycle %d", check_end, start)
+    assert check_end > start, (
+        f"final check of {describe(long_record.job)} ended by cycle {check_end} or later, and "
+        f"{describe(short_record.job)} started decoding by cycle {start}, which leaves it ending before that start"
     )
 
 
@@ -151,14 +214,14 @@ async def run_long_then_short(tb, crc_init=None, delay=None):
         await tb.send(short_record, block)
     await tb.wait_jobs()
     await ClockCycles(tb.dut.clk_i, 50)
-    return short_record, tb.ports.irq_rise - origin
+    return long_record, short_record, origin
 
 
 @cocotb.test()
 async def capped_check_after_stop(dut):
     tb, watch = await bench(dut, "capped_check_after_stop", MEDIUM)
 
-    # the only check of a cap of 1 ends after the hand-over, and no job follows
+    # the only check of a cap of 1 is the one of its last half, and no job follows
     record = await tb.submit(crc_block(tb, long_job(tb, MEDIUM), "alone"))
     expect_converged(tb, record, 3)
     await tb.finish()
@@ -175,12 +238,11 @@ async def delayed_check_passes_at_start(dut):
 
     # both packets go at once, so the short job starts when the long job hands over, and its
     # D2 ends long before the long job's final check, so its D1 waits at start
-    record, _ = await run_long_then_short(tb)
+    long_record, record, origin = await run_long_then_short(tb)
     expect_converged(tb, record, 3)
     await tb.finish()
 
-    done = watch.of("tail_done")
-    assert len(done) == 1 and done[0][2] != ST_IDLE, f"final check results {done}, expected one under the next job"
+    expect_check_under_next_job(tb, origin, long_record, record)
     converged = watch.of("converged")
     assert [event[2:4] for event in converged] == [(ST_START, 4)], f"passing checks {converged}, expected one at start"
 
@@ -207,15 +269,18 @@ async def delayed_check_passes_at_barrier(dut):
     await ClockCycles(dut.clk_i, 50)
     own = tb.ports.irq_rise - sent
 
-    _, waited = await run_long_then_short(tb, crc_init=failing)
+    _, _, origin = await run_long_then_short(tb, crc_init=failing)
+    waited = tb.ports.irq_rise - origin
     delay = waited - own
     tb.log.info("short job record %d cycles after its packet alone, %d after the long packet waiting", own, waited)
     assert delay > 0, f"the short job's record came {own} cycles after its packet alone and {waited} when it waited"
 
     watch.clear()
-    record, _ = await run_long_then_short(tb, delay=delay)
+    long_record, record, origin = await run_long_then_short(tb, delay=delay)
     expect_converged(tb, record, 3)
     await tb.finish()
+
+    expect_check_under_next_job(tb, origin, long_record, record)
     converged = watch.of("converged")
     assert [event[2:] for event in converged] == [(ST_RUN, 3, True)], (
         f"passing checks {converged} with the packet {delay} cycles after the long packet, "
@@ -228,67 +293,94 @@ async def check_ends_before_handover(dut):
     tb = await PeriphBench.create(dut, "check_ends_before_handover", auto_pop=False)
     watch = CheckWatch(tb)
     start_soon(watch.run())
+    ports = StreamWatch(tb)
+    start_soon(ports.run())
     await tb.load_random(1, SHORT)
 
-    # nothing is popped, so the record after a full completion queue holds the tail and the
-    # next job finishes its check before it can hand over
+    # nothing is popped, so the record after a full completion queue waits, and the next
+    # job runs its last half and the check of it behind that record
     for _ in range(DEPTH + 1):
         await tb.submit_job(short_job(tb).replace(iter_cap=1, crc_en=False), CLEAN_DB)
     job = short_job(tb).replace(iter_cap=1)
     await tb.submit_job(job, CLEAN_DB, u=crc_message(tb, job, "held")[0])
-    for _ in range(200000 // 64):
-        if watch.of("converged"):
+
+    # The job's packet ends when at most two jobs ahead still decode. The specification
+    # does not say whether a job decodes while the queue is full, so the wait is the time
+    # the three jobs would take with room.
+    for _ in range(tb.budget() // 16):
+        if job.tag in ports.last_in:
             break
-        await ClockCycles(dut.clk_i, 64)
+        await ClockCycles(dut.clk_i, 16)
+    assert job.tag in ports.last_in, f"packet of {describe(job)} not taken within {tb.budget()} cycles"
+    await ClockCycles(dut.clk_i, 3 * completion_bound(job, tb.params))
+    status = await tb.read(Reg.STATUS)
+    assert (status >> 5) & 0x1F == DEPTH and (status >> 10) & 1 and not status & 0x1F, (
+        f"STATUS reads {status:#x} after the last packet, expected a full completion queue, "
+        "no queued job and jobs unfinished"
+    )
     await tb.finish()
 
+    record = tb.record_of(job.tag)
+    assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
     converged = watch.of("converged")
     assert [event[2:4] for event in converged] == [(ST_FINISH, 2)], (
         f"passing checks {converged}, expected one before the hand-over"
     )
-    record = tb.record_of(job.tag)
-    assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
 
 
 @cocotb.test()
 async def aborted_check_after_handover(dut):
     tb = await PeriphBench.create(dut, "aborted_check_after_handover")
-    watch = CheckWatch(tb)
-    start_soon(watch.run())
     ports = StreamWatch(tb)
     start_soon(ports.run())
+    times = PortTimes(tb)
+    start_soon(times.run())
     await tb.load_random(0, MEDIUM, fast=True)
 
-    # the same block runs once undisturbed, and its record marks the end of the check of
-    # its first writing D1 (half 2), which takes at least ceil(K / 16) cycles
-    job = tb.new_job(MEDIUM, iter_cap=4, **CRC)
-    u = crc_message(tb, job, "aborted")[0]
+    # A twin with a cap of 1 runs the same block first. Its only check follows the same
+    # three halves with no D2 after it, as the check of the aborted job will, so its record
+    # marks the end of that check, which takes at least ceil(K / 16) cycles.
+    twin = tb.new_job(MEDIUM, iter_cap=1, **CRC)
+    u = crc_message(tb, twin, "aborted")[0]
     rng = np.random.default_rng(labelled_seed(tb, "aborted channel"))
-    llrs = channel_llrs(transmitted_bits(encode(u, job, tb.tables[0]), job), CLEAN_DB, rng)
-    await tb.submit_job(job, llrs=llrs)
-    reference = await tb.wait_record(job.tag)
+    llrs = channel_llrs(transmitted_bits(encode(u, twin, tb.tables[0]), twin), CLEAN_DB, rng)
+    await tb.submit_job(twin, llrs=llrs)
+    reference = await tb.wait_record(twin.tag)
     assert reference.result == CONVERGED and reference.halves == 3, f"model gave {reference}"
-    passed = ports.irq_rise - ports.last_in[job.tag]
+    passed = ports.irq_rise - ports.last_in[twin.tag]
     await ClockCycles(dut.clk_i, 200)
-    watch.clear()
+
+    # the host takes some cycles to write, timed here by rewriting the interrupt enable
+    called = tb.cycle
+    await tb.write(Reg.IRQ_ENABLE, IRQ_CPL)
+    await ClockCycles(dut.clk_i, 2)
+    latency = times.write_after(Reg.IRQ_ENABLE, called) - called
 
     # the abort then cuts the D2 after half 2 while that check still runs, so the job reaches
-    # the tail as aborted and the passing check turns it into converged. The aim falls before
-    # the pass for the longest hand-over and after half 2 for the shortest check.
-    lead = (HANDOVER_CYCLES + 3 + math.ceil(MEDIUM / 16)) // 2
+    # the tail as aborted and the passing check turns it into converged. The write falls
+    # before the pass for the longest hand-over and after half 2 for the shortest check.
+    lead = (HANDOVER_CYCLES + IRQ_CYCLES + ABORT_CYCLES + math.ceil(MEDIUM / 16)) // 2
     job = tb.new_job(MEDIUM, iter_cap=4, **CRC)
     await tb.submit_job(job, llrs=llrs)
     while job.tag not in ports.last_in:
         await RisingEdge(dut.clk_i)
-    await until(tb, ports.last_in[job.tag] + passed - lead)
+    origin = ports.last_in[job.tag]
+    aim = origin + passed - lead - latency
+    await until(tb, aim)
     await tb.abort(job.tag, decoding=True)
     record = await tb.wait_record(job.tag)
     await tb.finish()
 
-    done = watch.of("tail_done")
-    assert len(done) == 1, f"final check results {done}, expected one in the tail"
-    assert not watch.of("converged"), "the check of the cut job was taken by the head"
+    # A converged record of 3 halves shows that half 2 had ended when the abort acted. The
+    # pass came at most the hand-over before the record, so an abort acting before that
+    # found the check still running.
     assert record.result == CONVERGED and record.halves == 3 and record.crc_pass, f"model gave {record}"
+    acted = times.write_after(Reg.ABORT, aim) + ABORT_CYCLES
+    check_end = times.rise_after(origin) - IRQ_CYCLES - HANDOVER_CYCLES
+    tb.log.info("abort acted by cycle %d, check ended by cycle %d or later", acted, check_end)
+    assert acted < check_end, (
+        f"abort of {describe(job)} acted by cycle {acted}, and its check may have ended by cycle {check_end}"
+    )
 
 
 @pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
