@@ -58,7 +58,7 @@ def crc_block(tb, job, name):
     return Block(job, name, CLEAN_DB, u, llrs, pack_beats(llrs, job.tag))
 
 
-def delayed_check_fits(params):
+def delayed_check_cycles(params):
     # The job ahead ends its final check at most ceil(K / 16) + 18 cycles after its last
     # half, and the short job's first check follows it by at most ceil(40 / 16) + 18. The
     # short job starts after that last half, and each of its four halves up to the D2
@@ -67,21 +67,15 @@ def delayed_check_fits(params):
     window = params.window_len
     segment = window * math.ceil(SHORT / (params.num_engines * window))
     checks = math.ceil(LONG / 16) + 18 + math.ceil(SHORT / 16) + 18
-    return 4 * (segment + 3 * window) < checks
+    return checks, 4 * (segment + 3 * window)
 
 
-def delayed_check_reason(params):
-    window = params.window_len
-    segment = window * math.ceil(SHORT / (params.num_engines * window))
-    checks = math.ceil(LONG / 16) + 18 + math.ceil(SHORT / 16) + 18
-    return (
-        f"the final check ahead and the short job's own check end within {checks} cycles of its start, "
-        f"its D2 barrier comes at least {4 * (segment + 3 * window)} cycles after it"
-    )
-
-
-DELAYED_CHECK_FITS = delayed_check_fits(build_params())
-DELAYED_CHECK_REASON = delayed_check_reason(build_params())
+CHECK_CYCLES, BARRIER_CYCLES = delayed_check_cycles(build_params())
+DELAYED_CHECK_FITS = BARRIER_CYCLES < CHECK_CYCLES
+DELAYED_CHECK_REASON = (
+    f"both checks end within {CHECK_CYCLES} cycles of the short job's start, "
+    f"and its D2 barrier comes at least {BARRIER_CYCLES} cycles after that start"
+)
 
 
 async def until(tb, cycle):
@@ -192,7 +186,8 @@ def expect_check_under_next_job(tb, origin, long_record, short_record):
     tb.log.info("long check ended by cycle %d or later, short job started by cycle %d", check_end, start)
     assert check_end > start, (
         f"final check of {describe(long_record.job)} ended by cycle {check_end} or later, and "
-        f"{describe(short_record.job)} started decoding by cycle {start}, which leaves it ending before that start"
+        f"{describe(short_record.job)} started decoding by cycle {start}, "
+        "so the ports do not show the check ending under that job"
     )
 
 
