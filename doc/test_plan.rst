@@ -168,21 +168,21 @@ three jobs have had their completion bounds.
 A check that passes at start or at the D2 barrier needs the long job's final
 check and the short job's own (at most ceil(K / 16) + 18 cycles each) to
 outlast the short job's first four halves (at least S + 3W cycles each), since
-the short job starts after the long job's last half. At two engines that is
-103 cycles against 320, so these two cases cannot occur there and are
-skipped. No other choice helps. K is at most 1,024, a longer short job gains
-more on its halves than on its check, and the specification bounds the check
-without naming the streams. A held input or output backpressure only delays
-the short job, and a full completion queue delays records, not checks. A run that forced them at two engines saw the short job's
-check pass during its half 3. For the case at start both packets are sent at
-once. For the case at the barrier the short job first runs with a failing CRC
-(another initial value), alone and then sent at once behind the long job. Its
-half 4 starts at the later of its D2 barrier and the end of its delayed check,
-so the difference of the two record times gives the delay after the long
-packet at which barrier and check meet, and the passing job is sent with that
-delay. Alone, its packet follows the push by 100 cycles, because at eight
-engines a job that the input stage has not yet taken was seen to start 18
-cycles later after its packet than one that awaits it.
+the short job starts after the long job's last half. At two engines that is 103
+cycles against 320, so these two cases cannot occur there and are skipped. No
+other choice helps. K is at most 1,024, a longer short job gains more on its
+halves than on its check, and the specification bounds the check without naming
+the streams. A held input or output backpressure only delays the short job, and
+a full completion queue delays records, not checks. A run that forced them at
+two engines saw the short job's check pass during its half 3. For the case at
+start both packets are sent at once. For the case at the barrier the short job
+first runs with a failing CRC (another initial value), alone and then sent at
+once behind the long job. Its half 4 starts at the later of its D2 barrier and
+the end of its delayed check, so the difference of the two record times gives
+the delay after the long packet at which barrier and check meet, and the
+passing job is sent with that delay. Alone, its packet follows the push by 100
+cycles, because at eight engines a job that the input stage has not yet taken
+was seen to start 18 cycles later after its packet than one that awaits it.
 
 For the aborted check a twin of the job with a cap of 1 runs the same block
 first. Its only check follows the same three halves with no D2 after it, as
@@ -191,9 +191,8 @@ the last input beat. The abort is written (51 + ceil(K / 16)) / 2 cycles before
 that cycle, because the check starts at least ceil(K / 16) cycles before the
 pass, and the write is started earlier by the host's write latency, timed by
 rewriting IRQ_ENABLE. The write therefore falls inside the check for K above
-816. An undisturbed twin with the job's own cap of 4 gave a record about five
-cycles later at two engines, which left one cycle of the 13 that K = 1,024
-allows.
+816. The twin does not take the job's own cap of 4, because its passing check
+would then run beside a D2, which can delay its record.
 
 ================================================================ ================================================ ===========
 Feature or rule                                                  Test                                             Status
