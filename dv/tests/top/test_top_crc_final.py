@@ -299,7 +299,7 @@ async def check_ends_before_handover(dut):
     job = short_job(tb).replace(iter_cap=1)
     await tb.submit_job(job, CLEAN_DB, u=crc_message(tb, job, "held")[0])
 
-    # The job's packet ends when at most two jobs ahead still decode. The specification
+    # The job's input packet ends when at most two jobs ahead still decode. The specification
     # does not say whether a job decodes while the queue is full, so the wait is the time
     # the three jobs would take with room.
     for _ in range(tb.budget() // 16):
@@ -351,9 +351,9 @@ async def aborted_check_after_handover(dut):
     await ClockCycles(dut.clk_i, 2)
     latency = times.write_after(Reg.IRQ_ENABLE, called) - called
 
-    # the abort then cuts the D2 after half 2 while that check still runs, so the job reaches
-    # the tail as aborted and the passing check turns it into converged. The write falls
-    # before the pass for the longest hand-over and after half 2 for the shortest check.
+    # the abort then cuts the D2 after half 2 while that check still runs, and the passing
+    # check turns the job converged. The write falls before the pass for the longest
+    # hand-over and after half 2 for the shortest check.
     lead = (HANDOVER_CYCLES + IRQ_CYCLES + ABORT_CYCLES + math.ceil(MEDIUM / 16)) // 2
     job = tb.new_job(MEDIUM, iter_cap=4, **CRC)
     await tb.submit_job(job, llrs=llrs)
