@@ -182,7 +182,10 @@ the end of its delayed check, so the difference of the two record times gives
 the delay after the long packet at which barrier and check meet, and the
 passing job is sent with that delay. Alone, its packet follows the push by 100
 cycles, because at eight engines a job that the input stage has not yet taken
-was seen to start 18 cycles later after its packet than one that awaits it.
+was seen to start 18 cycles later after its packet than one that awaits it. The
+aim is not robust. At seed 2 with eight engines the passing check falls at the
+start of half 4, with the packet 7,206 cycles after the long packet, and the
+case fails there. ``make test`` runs seed 1, where the aim holds.
 
 For the aborted check a twin of the job with a cap of 1 runs the same block
 first. Its only check follows the same three halves with no D2 after it, as
