@@ -415,29 +415,118 @@ to TAG_RELEASE.
 Abort
 ~~~~~
 
-A write of a tag to ABORT aborts the unfinished job with that tag:
+A write of a tag to ABORT aborts the unfinished job with that tag. A tag that
+names no unfinished job has no effect, and so does an abort in the same cycle
+as the job's completion. An abort of a job that the input stage has taken with
+a configuration or table error has no effect.
 
-* a queued job completes at once with result aborted, 0 halves and counts of
-  0;
-* a job whose packet is being loaded completes at once with result aborted, 0
-  halves, the counts of the LLRs received so far, no fill and length_error 0,
-  and takes no further input;
-* a job whose packet is loaded but whose first half has not started completes
-  at once with result aborted, 0 halves, and the counts and length_error of
-  its packet;
-* a decoding job stops in the half in progress, which is cut, sends no
-  packet, and completes with result aborted and the number of halves completed
-  before the abort. An abort written in the last three cycles of a half may
-  find that half completed, and if it was a D1 half that stops the job, the job
-  is not affected. The same holds for a D1 half whose CRC check is still
-  running when the abort cuts the D2 after it. When that check passes, the job
-  completes as converged at that D1 with its packet;
-* a job whose last half has ended is not affected. Its packet and status
-  complete normally.
+Cycles in this section are counted from cycle t, the cycle in which
+``pready_o`` is high for the write to ABORT. The abort takes effect in cycle t.
 
-A tag that names no unfinished job has no effect, and so does an abort in the
-same cycle as the job's completion. An abort of a job that the input stage has
-taken with a configuration or table error has no effect.
+The outcome depends on how far the job has come in cycle t. A job is queued
+until the input stage takes it from the descriptor queue. It is then loading,
+also while it waits for a free channel buffer, until its packet ends as defined
+under Completion bound. From the end of its packet until its first half starts
+the job is loaded, and after that it is decoding. The beats that the job has
+taken by cycle t are defined under Input after an abort below.
+
+===================== ================================================ ==========
+Job in cycle t        Status record                                    Record
+                                                                       enters the
+                                                                       queue in
+===================== ================================================ ==========
+queued                aborted, 0 halves, counts of 0                   t+1
+loading               aborted, 0 halves, counts of the LLRs taken,     t+3
+                      no fill, length_error 0
+loaded                aborted, 0 halves, counts and length_error of    t+3
+                      its packet
+decoding              aborted, halves completed before the abort,      t+8 or t+4
+                      counts and length_error of its packet
+last half ended       not affected                                     none
+===================== ================================================ ==========
+
+A decoding job stops in the half in progress, which is cut, and sends no
+packet. Its record enters the queue in t+8. A half that starts in cycle t+1 is
+cut as well. An abort written in the last three cycles of a half may find that
+half completed, and the record then enters the queue in t+4, as it does when
+the job waits to start its next half for its output buffer or a CRC check. If
+the completed half was the job's last half or a D1 half that stops the job, the
+job is not affected. The same holds for a D1 half whose CRC check is still
+running when the abort cuts the D2 after it. When that check passes, the job
+completes as converged at that D1 with its packet. A job whose last half has
+ended is not affected, and its packet and status complete normally.
+
+Completion after an abort
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cycles in the table hold while the completion queue has room. A record
+that enters the queue in cycle X is counted in STATUS and shown in CPL0 from
+cycle X+1, and ``irq_o`` rises in X+1 when CPL is enabled and the queue was
+empty. While the queue is full the record waits, and the record of an aborted
+queued job goes ahead of every other. The record of a decoding job enters the
+queue no earlier than three cycles after the record of the job decoded before
+it, and it waits for a CRC check of its own last D1 half that is still running.
+
+The job's table lock ends when its record enters the queue, so a TBL_OPEN of
+that table whose access phase begins after cycle X is accepted when no other
+unfinished job names the table. An abort leaves a table load in progress
+unchanged. The tag of a queued or loading job is reserved from cycle t+1 or
+t+3 respectively, so a PUSH with that tag is refused until the reservation
+ends, with no gap after the record. The tag of a loaded or decoding job is free
+from cycle X+1.
+
+Input after an abort
+^^^^^^^^^^^^^^^^^^^^
+
+Every write to ABORT, whatever its tag, holds the input stage's two-beat input
+buffer in cycle t, so no beat is read from it in that cycle. A beat accepted in
+cycle c is read in c+1 at the earliest.
+
+The beats still in the buffer in cycle t and every beat accepted after t are
+handled as if the aborted job had never been taken from the queue. Every
+earlier beat has been handled as if no abort had been written. The buffer
+holds the beat accepted in cycle t-1, if there is one. It holds an older beat
+only when that beat is a first beat waiting at the head for a job to begin
+loading, or when the channel buffer writer has held the input back. The writer
+never holds the input back for a job with K a multiple of 8 whose pattern keeps
+at least 16 LLRs in every group of eight steps 8g to 8g+7, which includes every
+unpunctured job with K a multiple of 8. The buffer holds two beats exactly when
+``s_axis_tready_o`` is low in cycle t. For example, while an unpunctured job
+with K = 64 takes its packet, every beat of the packet accepted in or before
+cycle t-2 is taken by the job and every later beat is discarded.
+
+A first beat of a later packet stays in the buffer for the next job in any
+case. It ends the aborted job's packet early when it has reached the head of
+the buffer in or before cycle t-1, and marks the packet as lost when it has
+reached the head in or before t-2. A beat accepted in cycle c reaches the head
+in c+1 when the buffer holds no older beat.
+
+From cycle t+1 the input stage discards a beat with TUSER low as a stray, one
+per cycle, and holds a beat with TUSER high at the head of the buffer until the
+next job begins to load. The rest of the aborted packet is therefore discarded
+as it arrives, and its TLAST beat ends the reservation of the tag.
+
+An abort lowers ``s_axis_tready_o`` only through the buffer. When the buffer
+holds a beat in cycle t and another beat is accepted in t, the buffer is full
+and ``s_axis_tready_o`` is low in t+1. It is high again in t+2 unless the beat
+at the head has TUSER high and waits for a job, or the channel buffer writer
+holds the input back. A held beat with TUSER high and a beat behind it keep
+``s_axis_tready_o`` low until the next job reads the held beat.
+
+After an abort of a loading job, the input stage takes the next queued job in
+the cycle after the aborted job's record has entered the completion queue, so
+in t+4 at the earliest. It begins to load that job 20 cycles after taking it
+when a channel buffer is free, and reads the first beat of the job's packet in
+the following cycle. A buffer that is full behind the held first beat of that
+packet therefore accepts beats again from cycle t+26 at the earliest. A job
+queued behind an aborted queued job moves up at the end of cycle t+1 and is
+taken in turn.
+
+An abort of a loaded or decoding job frees its channel buffer. A job that waits
+for a buffer then begins to load in cycle t+1 after the abort of a loaded job,
+in t+7 after the abort of a decoding job whose record enters the queue in t+8,
+and in t+3 after one whose record enters in t+4. It reads its first beat in the
+next cycle.
 
 Status record
 ~~~~~~~~~~~~~
