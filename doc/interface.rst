@@ -464,8 +464,9 @@ that enters the queue in cycle X is counted in STATUS and shown in CPL0 from
 cycle X+1, and ``irq_o`` rises in X+1 when CPL is enabled and the queue was
 empty. While the queue is full the record waits, and the record of an aborted
 queued job goes ahead of every other. The record of a decoding job enters the
-queue no earlier than three cycles after the record of the job decoded before
-it, and it waits for a CRC check of its own last D1 half that is still running.
+queue in the cycle given in the table or three cycles after the record of the
+last job ahead of it that was not aborted before decoding, whichever is later.
+It also waits for a CRC check of its own last D1 half that is still running.
 
 The job's table lock ends when its record enters the queue, so a TBL_OPEN of
 that table whose access phase begins after cycle X is accepted when no other
