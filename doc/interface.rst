@@ -486,15 +486,18 @@ cycle c is read in c+1 at the earliest.
 The beats still in the buffer in cycle t and every beat accepted after t are
 handled as if the aborted job had never been taken from the queue. Every
 earlier beat has been handled as if no abort had been written. The buffer
-holds the beat accepted in cycle t-1, if there is one. It holds an older beat
-only when that beat is a first beat waiting at the head for a job to begin
-loading, or when the channel buffer writer has held the input back. The writer
-never holds the input back for a job with K a multiple of 8 whose pattern keeps
-at least 16 LLRs in every group of eight steps 8g to 8g+7, which includes every
-unpunctured job with K a multiple of 8. The buffer holds two beats exactly when
-``s_axis_tready_o`` is low in cycle t. For example, while an unpunctured job
-with K = 64 takes its packet, every beat of the packet accepted in or before
-cycle t-2 is taken by the job and every later beat is discarded.
+holds at most two beats, among them the beat accepted in cycle t-1 if there is
+one, and it holds two exactly when ``s_axis_tready_o`` is low in cycle t. A beat
+accepted before t-1 is still there only when the channel buffer writer has held
+the input back, when a packet that ended early is being filled, or when a beat
+with TUSER high has waited at the head, as a first beat whose TID names no
+queued job does for one cycle. The writer never
+holds the input back for a job with K a multiple of 8 whose pattern keeps at
+least 16 LLRs in every group of eight steps 8g to 8g+7, which includes every
+unpunctured job with K a multiple of 8. For example, while an unpunctured job
+with K = 64 takes a packet that no stray beat precedes, every beat of the
+packet accepted in or before cycle t-2 is taken by the job and every later beat
+is discarded.
 
 A first beat of a later packet stays in the buffer for the next job in any
 case. It ends the aborted job's packet early when it has reached the head of
