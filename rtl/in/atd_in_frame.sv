@@ -60,6 +60,7 @@ module atd_in_frame
   logic [AxisLanes-1:0] erased_q;
   count_t saturated_count_q;
   count_t erased_count_q;
+  logic fill_count_q;
 
   logic query_same_q;
 
@@ -76,6 +77,7 @@ module atd_in_frame
   logic take_data;
   logic take_fill;
   logic discard;
+  count_t fill_llrs;
   logic [$clog2(AxisLanes+1)-1:0] saturated_lanes;
   logic [$clog2(AxisLanes+1)-1:0] erased_lanes;
 
@@ -221,7 +223,7 @@ module atd_in_frame
         fresh_q <= 1'b1;
         beat_q <= take_data ? cond_llrs : '0;
         saturated_q <= take_data ? cond_saturated : '0;
-        erased_q <= take_data ? cond_erased : lane_mask;
+        erased_q <= take_data ? cond_erased : '0;
       end else if (beat_ready_i) begin
         beat_valid_q <= 1'b0;
       end
@@ -238,6 +240,19 @@ module atd_in_frame
     end
   end
 
+  // the whole fill is counted in the cycle after the packet ends, while beat_idx_q still names
+  // the first filled beat, so that an abort during the fill reports all of it
+  assign fill_llrs = fill_count_q ?
+      ((count_t'(last_beat_q) - count_t'(beat_idx_q)) << 4) + count_t'(last_lanes_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_count_q <= 1'b0;
+    end else begin
+      fill_count_q <= (state_q != StFill) && (state_d == StFill);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       saturated_count_q <= '0;
@@ -245,9 +260,13 @@ module atd_in_frame
     end else if (start_i) begin
       saturated_count_q <= '0;
       erased_count_q <= '0;
-    end else if (fresh_q) begin
-      saturated_count_q <= saturated_count_q + count_t'(saturated_lanes);
-      erased_count_q <= erased_count_q + count_t'(erased_lanes);
+    end else begin
+      if (fresh_q) begin
+        saturated_count_q <= saturated_count_q + count_t'(saturated_lanes);
+      end
+      if (fresh_q || fill_count_q) begin
+        erased_count_q <= erased_count_q + (fresh_q ? count_t'(erased_lanes) : '0) + fill_llrs;
+      end
     end
   end
 
@@ -291,6 +310,7 @@ module atd_in_frame
   `ATD_ASSERT(PopOnlyValid, head_pop_o |-> head_valid_i, clk_i, rst_ni)
   `ATD_ASSERT(NoBeatPastEnd, (take_data || take_fill) |-> beat_idx_q <= last_beat_q, clk_i, rst_ni)
   `ATD_ASSERT(StartNotBusy, start_i |-> state_q == StIdle, clk_i, rst_ni)
+  `ATD_ASSERT(FillCountedInFill, fill_count_q |-> state_q == StFill && !start_i, clk_i, rst_ni)
   `ATD_COVER(LostPacket, state_q == StWait && !take_data && state_d == StFill, clk_i, rst_ni)
   `ATD_COVER(PacketCutShort, state_q == StPacket && !take_data && state_d == StFill, clk_i, rst_ni)
   `ATD_COVER(EarlyTlast, take_data && !last_beat && head_last_i, clk_i, rst_ni)
