@@ -9,6 +9,31 @@ module fakeram7_64x21 (
 
   reg [20:0] mem[0:63];
 
+`ifdef ATD_MACRO_RANDOM_INIT
+  // simulation only, with +atd_macro_seed=N every word starts random as at power-up, from N
+  // mixed with a hash of the instance path so that each instance draws its own words
+  integer seed;
+  integer index;
+  integer part;
+  reg [8*512-1:0] path;
+  reg [52:0] fill;
+
+  initial begin
+    if ($value$plusargs("atd_macro_seed=%d", seed)) begin
+      $sformat(path, "%m");
+      for (index = 0; index < 512; index = index + 1) begin
+        seed = seed * 31 + path[8*index+:8];
+      end
+      for (index = 0; index <= 63; index = index + 1) begin
+        for (part = 0; part <= 20; part = part + 32) begin
+          fill[part+:32] = $random(seed);
+        end
+        mem[index] = fill[20:0];
+      end
+    end
+  end
+`endif
+
   // rd_out is only defined in the cycle after a read, and x is driven otherwise so that a
   // design relying on it fails in simulation
   always @(posedge clk) begin

@@ -12,6 +12,31 @@ module fakeregfile_32x46 (
 
   reg [45:0] mem[0:31];
 
+`ifdef ATD_MACRO_RANDOM_INIT
+  // simulation only, with +atd_macro_seed=N every word starts random as at power-up, from N
+  // mixed with a hash of the instance path so that each instance draws its own words
+  integer seed;
+  integer index;
+  integer part;
+  reg [8*512-1:0] path;
+  reg [77:0] fill;
+
+  initial begin
+    if ($value$plusargs("atd_macro_seed=%d", seed)) begin
+      $sformat(path, "%m");
+      for (index = 0; index < 512; index = index + 1) begin
+        seed = seed * 31 + path[8*index+:8];
+      end
+      for (index = 0; index <= 31; index = index + 1) begin
+        for (part = 0; part <= 45; part = part + 32) begin
+          fill[part+:32] = $random(seed);
+        end
+        mem[index] = fill[45:0];
+      end
+    end
+  end
+`endif
+
   // a set mask bit writes its data bit
   always @(posedge wclk) begin
     if (wen_in) begin
