@@ -3,13 +3,14 @@ import json
 import os
 import re
 import sys
+import zlib
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[1]
 MACROS = REPO / "rtl" / "wrap" / "asap7"
-TESTS = ("gate_controls_from_x", "gate_decode")
+DRAWS = ("power-up 1", "power-up 2", "power-up 3")
 
 
 def fail(message):
@@ -40,6 +41,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--netlist", required=True, type=Path)
     parser.add_argument("--config", required=True)
+    parser.add_argument("--draw", action="append", choices=DRAWS, help="run only this power-up draw")
     args = parser.parse_args()
 
     netlist = args.netlist.resolve()
@@ -62,31 +64,49 @@ def main():
         sources=[netlist, *cell_models(), *macros],
         hdl_toplevel="atd_top",
         build_dir=build_dir,
+        defines={"ATD_MACRO_RANDOM_INIT": 1},
         timescale=("1ns", "1ps"),
         always=True,
     )
-    # each test starts its own simulation, so each starts from x
-    total = 0
-    failed = 0
-    for test in TESTS:
+
+    # The first run leaves every macro word at x. The bit-exact job runs once per power-up draw,
+    # each seeded from its name, which gives the flops' values and +atd_macro_seed.
+    base_seed = os.environ.get("COCOTB_RANDOM_SEED", "1")
+    runs = [] if args.draw else [("gate_controls_from_x", None, None)]
+    for draw in args.draw or DRAWS:
+        runs.append(("gate_decode", draw, zlib.crc32(f"{base_seed} {draw}".encode()) & 0x7FFFFFFF))
+
+    # each run starts its own simulation, so each starts from x
+    failed = []
+    for test, draw, seed in runs:
+        name = test if draw is None else f"{test}, {draw}, seed {seed}"
+        print(f"gate_test: running {name}", flush=True)
+        env = {"ATD_PARAMETERS": json.dumps(params), "ATD_NETLIST": str(netlist)}
+        plusargs = []
+        if draw is not None:
+            env |= {"ATD_POWER_UP_DRAW": draw, "ATD_POWER_UP_SEED": str(seed)}
+            plusargs.append(f"+atd_macro_seed={seed}")
         results = runner.test(
             test_module="dv.tests.gate.gate_top",
             hdl_toplevel="atd_top",
             build_dir=build_dir,
             test_dir=build_dir,
-            seed=os.environ.get("COCOTB_RANDOM_SEED", "1"),
-            extra_env={"ATD_PARAMETERS": json.dumps(params), "ATD_NETLIST": str(netlist)},
+            seed=base_seed,
+            extra_env=env,
+            plusargs=plusargs,
             test_filter=rf"\.{test}$",
-            results_xml=f"{test}.xml",
+            results_xml=f"{test}.xml" if draw is None else f"{test}-{draw.replace(' ', '-')}.xml",
         )
         ran, lost = get_results(results)
         if ran != 1:
-            fail(f"{test} ran {ran} tests, see {build_dir}")
-        total += ran
-        failed += lost
+            fail(f"{name} ran {ran} tests, see {build_dir}")
+        if lost:
+            failed.append(name)
+        print(f"gate_test: {name} {'failed' if lost else 'passed'}", flush=True)
+
     if failed:
-        fail(f"{failed} of {total} gate-level tests failed, see {build_dir}")
-    print(f"gate_test: {total} gate-level tests passed on {netlist.name} ({params})")
+        fail(f"{len(failed)} of {len(runs)} gate-level runs failed ({'; '.join(failed)}), see {build_dir}")
+    print(f"gate_test: {len(runs)} gate-level runs passed on {netlist.name} ({params})")
 
 
 if __name__ == "__main__":
