@@ -107,8 +107,15 @@ class MacroReads:
     def report(self):
         log = self.tb.log
         log.info("%d words read before any write to them", len(self.unwritten))
-        for (name, address), cycle in sorted(self.unwritten.items(), key=lambda item: item[1])[:20]:
-            log.info("  cycle %d: %s word %d", cycle, name, address)
+        for name in sorted({name for name, _ in self.unwritten}):
+            reads = {address: cycle for (macro, address), cycle in self.unwritten.items() if macro == name}
+            log.info(
+                "  %s: words %s, first read in cycles %d to %d",
+                name,
+                ",".join(str(address) for address in sorted(reads)),
+                min(reads.values()),
+                max(reads.values()),
+            )
         for name, (first, last, count) in self.unknown.items():
             log.info("  %s: enable or address unknown in %d cycles from %d to %d", name, count, first, last)
 
@@ -125,7 +132,12 @@ async def give_power_up_state(tb, handles, flop_outputs, instances, draw, seed):
             handles[name].value = Deposit(power_up.getrandbits(1))
             unknown += 1
     tb.log.info(
-        "%s, seed %d: %d of %d flops without reset still x, given a random value", draw, seed, unknown, len(flop_outputs)
+        "%s, seed %d, cycle %d: %d of %d flops without reset still x, given a random value",
+        draw,
+        seed,
+        tb.cycle,
+        unknown,
+        len(flop_outputs),
     )
 
     # the macro models drew their words at time zero from the same seed, and set the instance
