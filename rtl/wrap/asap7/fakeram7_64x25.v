@@ -14,21 +14,23 @@ module fakeram7_64x25 (
   // mixed with a hash of the instance path so that each instance draws its own words
   integer seed;
   integer index;
-  integer part;
+  integer position;
   reg [8*512-1:0] path;
-  reg [56:0] fill;
+  reg [31:0] draw;
 
   initial begin
     if ($value$plusargs("atd_macro_seed=%d", seed)) begin
       $sformat(path, "%m");
       for (index = 0; index < 512; index = index + 1) begin
-        seed = seed * 31 + path[8*index+:8];
+        seed = seed * 31 + {24'd0, path[8*index+:8]};
       end
       for (index = 0; index <= 63; index = index + 1) begin
-        for (part = 0; part <= 24; part = part + 32) begin
-          fill[part+:32] = $random(seed);
+        for (position = 0; position <= 24; position = position + 1) begin
+          if (position[4:0] == 5'd0) begin
+            draw = $random(seed);
+          end
+          mem[index][position] = draw[position[4:0]];
         end
-        mem[index] = fill[24:0];
       end
     end
   end
