@@ -7,20 +7,48 @@ module atd_acs
     input  logic         clk_i,
     input  logic         rst_ni,
     input  logic         clear_i,
+    input  logic         enable_i,
     input  logic         step_i,
     input  logic         load_i,
+    input  logic         cap_i,
     input  metric_vec_t  load_vec_i,
     input  branch_in_t   branch_i,
     input  trellis_sel_t sel_i,
     input  logic         max_log_i,
+    output branch_in_t   branch_o,
     output split_vec_t   metric_o,
-    output split_vec_t   next_o
+    output split_vec_t   cap_o
 );
 
   `include "atd_assert.svh"
 
-split_vec_t metric_d, metric_q;
   logic valid_q;
+  logic max_log_q;
+  trellis_sel_t sel_q;
+  branch_in_t branch_q;
+  split_vec_t metric_d;
+  split_vec_t metric_q;
+  split_vec_t next;
+  split_vec_t cap_q;
+
+  // branch input, loaded as the engine advances
+  always_ff @(posedge clk_i) begin
+    if (enable_i) begin
+      branch_q <= branch_i;
+    end
+  end
+
+  // The configuration is copied every cycle. It settles in the first cycles of a half, several
+  // cycles before the first step can come.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q     <= '0;
+      max_log_q <= 1'b0;
+    end else begin
+      sel_q     <= sel_i;
+      max_log_q <= max_log_i;
+    end
+  end
 
   // one radix-2 step per state
   for (genvar s = 0; s < NumStates; s++) begin : gen_state
@@ -34,26 +62,26 @@ split_vec_t metric_d, metric_q;
       // successors of s through a = 0 and a = 1
       assign state_a = {State[StateWidth-2:0], 1'b0};
       assign state_b = {State[StateWidth-2:0], 1'b1};
-      assign sel_a   = sel_i[s][0];
-      assign sel_b   = sel_i[s][1];
+      assign sel_a   = sel_q[s][0];
+      assign sel_b   = sel_q[s][1];
     end else begin : gen_forward
       // predecessors of s, both with a = s[0]
       assign state_a = {1'b0, State[StateWidth-1:1]};
       assign state_b = {1'b1, State[StateWidth-1:1]};
-      assign sel_a   = sel_i[state_a][State[0]];
-      assign sel_b   = sel_i[state_b][State[0]];
+      assign sel_a   = sel_q[state_a][State[0]];
+      assign sel_b   = sel_q[state_b][State[0]];
     end
 
     atd_maxstar u_maxstar (
         .a_max_i  (metric_q[state_a].max),
         .a_corr_i (metric_q[state_a].corr),
-        .a_add_i  (branch_metric(sel_a, branch_i)),
+        .a_add_i  (branch_metric(sel_a, branch_q)),
         .b_max_i  (metric_q[state_b].max),
         .b_corr_i (metric_q[state_b].corr),
-        .b_add_i  (branch_metric(sel_b, branch_i)),
-        .max_log_i(max_log_i),
-        .max_o    (next_o[s].max),
-        .corr_o   (next_o[s].corr)
+        .b_add_i  (branch_metric(sel_b, branch_q)),
+        .max_log_i(max_log_q),
+        .max_o    (next[s].max),
+        .corr_o   (next[s].corr)
     );
   end
 
@@ -66,7 +94,7 @@ split_vec_t metric_d, metric_q;
         metric_d[s].corr = '0;
       end
     end else if (step_i) begin
-      metric_d = next_o;
+      metric_d = next;
     end
   end
 
@@ -84,7 +112,16 @@ split_vec_t metric_d, metric_q;
     end
   end
 
+  // step result, kept split for the reader to resolve a cycle later
+  always_ff @(posedge clk_i) begin
+    if (cap_i) begin
+      cap_q <= next;
+    end
+  end
+
+  assign branch_o = branch_q;
   assign metric_o = metric_q;
+  assign cap_o    = cap_q;
 
   // checks
 `ifndef SYNTHESIS
@@ -104,5 +141,8 @@ split_vec_t metric_d, metric_q;
 
   `ATD_ASSERT(StepOnValidMetrics, step_i && !load_i |-> valid_q, clk_i, rst_ni)
   `ATD_ASSERT(MetricSpread, valid_q |-> spread_ok(metric_q), clk_i, rst_ni)
+  `ATD_ASSERT(CaptureOnStep, cap_i |-> step_i, clk_i, rst_ni)
+  `ATD_ASSERT(StepOnSettledConfig, step_i |-> sel_q == sel_i && max_log_q == max_log_i, clk_i,
+              rst_ni)
 
 endmodule

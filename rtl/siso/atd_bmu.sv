@@ -1,7 +1,9 @@
 module atd_bmu
   import atd_pkg::*;
   import atd_siso_pkg::*;
-(
+#(
+    parameter bit OutputReg = 1'b1
+) (
     input  logic       clk_i,
     input  logic       enable_i,
     input  decoder_e   decoder_i,
@@ -18,7 +20,7 @@ module atd_bmu
   apri_t apriori;
   apri_t lsa_d, lsa_q;
   llr_t lz_d, lz_q;
-  branch_in_t branch_q;
+  branch_in_t branch_d;
 
   // systematic plus a-priori input of the decoder in use
   assign apriori = first_half_i ? '0 : ext_i;
@@ -36,17 +38,32 @@ module atd_bmu
     end
   end
 
-  // two stages, the second forms the one sum the branches need
+  // first stage
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       lsa_q <= lsa_d;
-      lz_q <= lz_d;
-      branch_q.lsa <= lsa_q;
-      branch_q.lz <= lz_q;
-      branch_q.both <= gamma_t'(lsa_q) + gamma_t'(lz_q);
+      lz_q  <= lz_d;
     end
   end
 
-  assign branch_o = branch_q;
+  // second stage, with the one sum the branches need
+  assign branch_d.lsa  = lsa_q;
+  assign branch_d.lz   = lz_q;
+  assign branch_d.both = gamma_t'(lsa_q) + gamma_t'(lz_q);
+
+  // Without the output register, the second stage is registered in the recursion unit.
+  if (OutputReg) begin : gen_output_reg
+    branch_in_t branch_q;
+
+    always_ff @(posedge clk_i) begin
+      if (enable_i) begin
+        branch_q <= branch_d;
+      end
+    end
+
+    assign branch_o = branch_q;
+  end else begin : gen_output_comb
+    assign branch_o = branch_d;
+  end
 
 endmodule

@@ -15,7 +15,7 @@ module atd_bound_store
     input  decoder_e    decoder_i,
     input  logic        first_of_decoder_i,
     input  logic        single_window_i,
-    // captures from the recursion units
+    // registered captures of the recursion units, valid the cycle after their strobe
     input  logic        beta_cap_i,
     input  win_num_t    beta_cap_win_i,
     input  split_vec_t  beta_cap_vec_i,
@@ -58,8 +58,6 @@ module atd_bound_store
 
   cap_tag_t beta_tag_q[2];
   cap_tag_t alpha_tag_q[2];
-  split_vec_t beta_cap_q;
-  split_vec_t alpha_cap_q;
   bound_vec_t beta_bound_q;
   bound_vec_t alpha_bound_q;
 
@@ -93,20 +91,13 @@ module atd_bound_store
     end
   end
 
-  // the vector is captured split as it leaves the acs and converted a cycle later, so the acs
-  // step and the relative sum never share a cycle
+  // conversion a cycle after the capture, so the acs step and the relative sum never share a cycle
   always_ff @(posedge clk_i) begin
-    if (beta_cap_i) begin
-      beta_cap_q <= beta_cap_vec_i;
-    end
     if (beta_tag_q[0].valid) begin
-      beta_bound_q <= to_bound(relative(beta_cap_q));
-    end
-    if (alpha_cap_i) begin
-      alpha_cap_q <= alpha_cap_vec_i;
+      beta_bound_q <= to_bound(relative(beta_cap_vec_i));
     end
     if (alpha_tag_q[0].valid) begin
-      alpha_bound_q <= to_bound(relative(alpha_cap_q));
+      alpha_bound_q <= to_bound(relative(alpha_cap_vec_i));
     end
   end
 

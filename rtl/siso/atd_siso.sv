@@ -254,13 +254,19 @@ module atd_siso
     end
   end
 
-  // branch metrics
+  // branch metrics, registered in the recursion units
   branch_in_t acq_branch;
   branch_in_t fwd_branch;
   branch_in_t bwd_branch;
-  branch_in_t bwd_branch_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the registered branches are read outside the units for their lsa and lz fields only
+  branch_in_t acq_step_branch;
+  branch_in_t bwd_step_branch;
+  // verilator lint_on UNUSEDSIGNAL
 
-  atd_bmu u_acq_bmu (
+  atd_bmu #(
+      .OutputReg(1'b0)
+  ) u_acq_bmu (
       .clk_i       (clk_i),
       .enable_i    (go),
       .decoder_i   (cfg.decoder),
@@ -274,7 +280,9 @@ module atd_siso
       .branch_o    (acq_branch)
   );
 
-  atd_bmu u_fwd_bmu (
+  atd_bmu #(
+      .OutputReg(1'b0)
+  ) u_fwd_bmu (
       .clk_i       (clk_i),
       .enable_i    (go),
       .decoder_i   (cfg.decoder),
@@ -288,6 +296,7 @@ module atd_siso
       .branch_o    (fwd_branch)
   );
 
+  // the backward unit runs one stage later, so it can start from the acquisition result
   atd_bmu u_bwd_bmu (
       .clk_i       (clk_i),
       .enable_i    (go),
@@ -301,13 +310,6 @@ module atd_siso
       .bnd_lz_i    ('0),
       .branch_o    (bwd_branch)
   );
-
-  // the backward unit runs one stage later, so it can start from the acquisition result
-  always_ff @(posedge clk_i) begin
-    if (go) begin
-      bwd_branch_q <= bwd_branch;
-    end
-  end
 
   // copy of the first window for the previous engine
   logic bnd_valid_q;
@@ -326,8 +328,8 @@ module atd_siso
   always_ff @(posedge clk_i) begin
     if (go && acq_tok_q[2].valid) begin
       bnd_idx_q <= acq_tok_q[2].idx[IdxWidth-1:0];
-      bnd_lsa_q <= acq_branch.lsa;
-      bnd_lz_q  <= acq_branch.lz;
+      bnd_lsa_q <= acq_step_branch.lsa;
+      bnd_lz_q  <= acq_step_branch.lz;
     end
   end
 
@@ -337,22 +339,24 @@ module atd_siso
   assign bnd_lz_o = bnd_lz_q;
 
   // carried metrics and start vectors
-  split_vec_t acq_next;
   split_vec_t fwd_metric;
-  split_vec_t fwd_next;
   split_vec_t bwd_metric;
-  split_vec_t bwd_next;
+  split_vec_t acq_cap_vec;
+  split_vec_t alpha_cap_vec;
+  split_vec_t beta_cap_vec;
   metric_vec_t acq_start;
   metric_vec_t fwd_start;
   metric_vec_t bwd_start;
-  split_vec_t acq_result_q;
   metric_vec_t acq_result;
   logic acq_step;
   logic acq_load;
+  logic acq_cap;
   logic fwd_step;
   logic fwd_load;
+  logic fwd_cap;
   logic bwd_step;
   logic bwd_load;
+  logic bwd_cap;
 
   atd_bound_store #(
       .NumEngines (NumEngines),
@@ -365,11 +369,11 @@ module atd_siso
       .decoder_i         (cfg.decoder),
       .first_of_decoder_i(cfg.first_of_decoder),
       .single_window_i   (single_window),
-      .beta_cap_i        (bwd_step && bwd_tok_q[BwdAcs].last),
+      .beta_cap_i        (bwd_cap),
       .beta_cap_win_i    (bwd_tok_q[BwdAcs].win),
-      .beta_cap_vec_i    (bwd_next),
-      .alpha_cap_i       (fwd_step && fwd_tok_q[2].final_step && !last_engine),
-      .alpha_cap_vec_i   (fwd_next),
+      .beta_cap_vec_i    (beta_cap_vec),
+      .alpha_cap_i       (fwd_cap),
+      .alpha_cap_vec_i   (alpha_cap_vec),
       .carried_rd_i      (carried_rd),
       .carried_rd_win_i  (carried_rd_win),
       .acq_src_i         (acq_src),
@@ -394,6 +398,7 @@ module atd_siso
   // acquisition
   assign acq_load  = go && acq_tok_q[1].valid && acq_tok_q[1].first && !acq_tok_q[1].bnd_copy;
   assign acq_step  = go && acq_tok_q[2].valid && !acq_tok_q[2].bnd_copy;
+  assign acq_cap   = acq_step && acq_tok_q[2].last;
 
   atd_acs #(
       .Backward(1'b1)
@@ -401,36 +406,34 @@ module atd_siso
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear),
+      .enable_i  (go),
       .step_i    (acq_step),
       .load_i    (acq_load),
+      .cap_i     (acq_cap),
       .load_vec_i(acq_start),
       .branch_i  (acq_branch),
       .sel_i     (trellis_sel),
       .max_log_i (max_log),
+      .branch_o  (acq_step_branch),
       // the result is taken from the step output, so the registered metrics are not read
       // verilator lint_off PINCONNECTEMPTY
       .metric_o  (),
       // verilator lint_on PINCONNECTEMPTY
-      .next_o    (acq_next)
+      .cap_o     (acq_cap_vec)
   );
 
-  // The result is registered split and resolved behind the register, to keep the ACS step and
-  // the resolving add out of one cycle.
-  always_ff @(posedge clk_i) begin
-    if (acq_step && acq_tok_q[2].last) begin
-      acq_result_q <= acq_next;
-    end
-  end
-
+  // The result is captured split and resolved behind the capture register, to keep the ACS step
+  // and the resolving add out of one cycle.
   always_comb begin
     for (int unsigned s = 0; s < NumStates; s++) begin
-      acq_result[s] = resolve(acq_result_q[s]);
+      acq_result[s] = resolve(acq_cap_vec[s]);
     end
   end
 
   // forward recursion
   assign fwd_load = go && fwd_tok_q[1].valid && fwd_tok_q[1].first;
   assign fwd_step = go && fwd_tok_q[2].valid;
+  assign fwd_cap  = fwd_step && fwd_tok_q[2].final_step && !last_engine;
 
   atd_acs #(
       .Backward(1'b0)
@@ -438,19 +441,26 @@ module atd_siso
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear),
+      .enable_i  (go),
       .step_i    (fwd_step),
       .load_i    (fwd_load),
+      .cap_i     (fwd_cap),
       .load_vec_i(fwd_start),
       .branch_i  (fwd_branch),
       .sel_i     (trellis_sel),
       .max_log_i (max_log),
+      // the forward branches are not read outside the unit
+      // verilator lint_off PINCONNECTEMPTY
+      .branch_o  (),
+      // verilator lint_on PINCONNECTEMPTY
       .metric_o  (fwd_metric),
-      .next_o    (fwd_next)
+      .cap_o     (alpha_cap_vec)
   );
 
   // backward recursion
   assign bwd_load = go && bwd_tok_q[BwdB3].valid && bwd_tok_q[BwdB3].first;
   assign bwd_step = go && bwd_tok_q[BwdAcs].valid;
+  assign bwd_cap  = bwd_step && bwd_tok_q[BwdAcs].last;
 
   atd_acs #(
       .Backward(1'b1)
@@ -458,14 +468,17 @@ module atd_siso
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (clear),
+      .enable_i  (go),
       .step_i    (bwd_step),
       .load_i    (bwd_load),
+      .cap_i     (bwd_cap),
       .load_vec_i(bwd_start),
-      .branch_i  (bwd_branch_q),
+      .branch_i  (bwd_branch),
       .sel_i     (trellis_sel),
       .max_log_i (max_log),
+      .branch_o  (bwd_step_branch),
       .metric_o  (bwd_metric),
-      .next_o    (bwd_next)
+      .cap_o     (beta_cap_vec)
   );
 
   // alpha buffers, written by the forward unit and read back in reverse one slot later
@@ -535,7 +548,7 @@ module atd_siso
     if (go) begin
       alpha_leaf_q <= alpha_rdata[bwd_tok_q[BwdAcs].parity];
       beta_leaf_q <= bwd_metric;
-      lz_leaf_q <= bwd_branch_q.lz;
+      lz_leaf_q <= bwd_step_branch.lz;
       for (int unsigned u = 0; u < 2; u++) begin
         for (int unsigned s = 0; s < NumStates; s++) begin
           logic [StateWidth-1:0] next;
