@@ -38,16 +38,11 @@ module atd_acs
     end
   end
 
-  // The configuration is copied every cycle. It settles in the first cycles of a half, several
-  // cycles before the first step can come.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q     <= '0;
-      max_log_q <= 1'b0;
-    end else begin
-      sel_q     <= sel_i;
-      max_log_q <= max_log_i;
-    end
+  // The configuration is copied every cycle, without a reset. It settles in the first cycles
+  // of a half, before the rotation can start.
+  always_ff @(posedge clk_i) begin
+    sel_q     <= sel_i;
+    max_log_q <= max_log_i;
   end
 
   // one radix-2 step per state
