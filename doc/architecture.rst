@@ -153,34 +153,37 @@ from the same registered operands, so one carry-propagate add closes the loop.
 Metrics are 14 bits with modulo normalization.
 
 A recursion unit (``atd_acs``) registers its own inputs and outputs, so that
-its loop is the only long path when it is laid out alone. Every input and
-output of the unit meets one of the registers below without logic in between.
+its loop is the only long path when it is laid out alone. The branch inputs,
+the configuration and every output meet one of the registers below directly,
+and the start vector and the strobes pass only through the load selection of a
+register.
 
-=================== ====================== ====================================
-Register            Loaded                 Read by
-=================== ====================== ====================================
-``branch_q``        on the enable          the step, the boundary copy
-                                           (acquisition) and the LLR leaves
-                                           (backward)
-``sel_q``,          every cycle            the step
-``max_log_q``
-``metric_q``        on a load or a step    the alpha buffers (forward) and the
-                                           LLR leaves (backward)
-``cap_q``           on ``cap_i``           the backward start vector
-                                           (acquisition) and the boundary store
-                                           (forward and backward)
-=================== ====================== ====================================
+========================== =================== ================================
+Register                   Loaded              Read by
+========================== =================== ================================
+``branch_q``               on the enable       the step, the boundary copy
+                                               (acquisition) and the LLR leaves
+                                               (backward)
+``sel_q``, ``max_log_q``   every cycle         the step
+``metric_q``               on a load or a step the alpha buffers (forward) and
+                                               the LLR leaves (backward)
+``cap_q``                  on ``cap_i``        the backward start vector
+                                               (acquisition) and the boundary
+                                               store (forward and backward)
+========================== =================== ================================
 
 The acquisition and forward branch metric units leave their sum stage
 unregistered, because the recursion unit's ``branch_q`` is that stage. The
 backward unit runs one stage behind the acquisition, so its branch metric unit
-keeps its own output register in front of ``branch_q``. ``cap_i`` is
-raised with the last step of a window in the acquisition and backward units,
-and with the final step of the segment in the forward unit of every engine but
-the last. The captured vector is read in the cycle after. The copies of the trellis selects and of the max-log flag hold the new
-half's values from the third cycle after ``half_start``, and the rotation
-starts in the fourth at the earliest. The assertion ``StepOnSettledConfig``
-checks that no step sees a stale copy.
+keeps its own output register in front of ``branch_q``. ``cap_i`` is raised
+with the last step of a window in the acquisition and backward units, and with
+the final step of the segment in the forward unit of every engine but the last.
+The boundary store converts a captured vector in the cycle after the strobe.
+
+The copies of the trellis selects and of the max-log flag have no reset. They
+hold the new half's values from the third cycle after ``half_start``, and the
+rotation starts in the fourth at the earliest. The assertion
+``StepOnSettledConfig`` checks that no step sees a stale copy.
 
 Engine stall
 ------------
