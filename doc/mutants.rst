@@ -100,7 +100,9 @@ unpacked array) and M25 (``'0`` assigned to an enum, Verilator ``ENUMVALUE``)
 did not build and were replaced by M31 and M32. Nine mutants survived. Six are
 killed by the new tests in ``dv/tests/top/test_top_mutants.py``, one was proved
 equivalent with eqy and one is waived. The line of the ninth, M29, was removed
-later, and M33 was drawn in its place.
+later, and M33 was drawn in its place. The line of M09 went when the recursion unit
+started to read its branch selects from a registered copy, and M34 was drawn in
+its place.
 
 ===== ===== ======== ======== ============ ============ ===========================
 Id    Unit  Class    Operator First run    Final        Test
@@ -113,7 +115,7 @@ M05   in    control  invert   killed       killed       ``top_blocks``
 M06   ilv   control  invert   killed       killed       ``top_tables``
 M07   ilv   control  const    killed       killed       ``top_tables``
 M08   ilv   datapath const    survived     waived       none
-M09   siso  datapath index    killed       killed       ``atd_siso[2-64-8-1024]``
+M09   siso  datapath index    killed       removed      none
 M10   siso  datapath zero     killed       killed       ``atd_siso[2-64-8-1024]``
 M11   siso  control  logic    killed       killed       ``atd_siso[2-64-8-1024]``
 M12   siso  control  gt       survived     equivalent   eqy on ``atd_ext_out``
@@ -138,6 +140,7 @@ M30   regs  control  zero     killed       killed       ``top_registers``
 M31   out   control  zero     killed       killed       ``top_stopping``
 M32   xmem  datapath zero     killed       killed       ``atd_xmem[2-48-1024]``
 M33   regs  control  logic    killed       killed       ``top_registers``
+M34   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
 ===== ===== ======== ======== ============ ============ ===========================
 
 Names starting with ``top_`` are ``dv/tests/top/test_<name>.py`` at
