@@ -5,7 +5,7 @@ from dataclasses import dataclass
 
 import numpy as np
 from cocotb import start_soon
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 
 from dv.tests.top.tb import (
     REPO,
@@ -24,7 +24,7 @@ from dv.tests.top.tb_multi import run_shared, write_fast
 from atd_model.crc import crc_register  # noqa: E402
 from atd_model.encoder import encode, transmitted_bits  # noqa: E402
 from atd_model.job import Status, config_error  # noqa: E402
-from atd_model.stream import llr_count, pack_beats  # noqa: E402
+from atd_model.stream import kept_steps, llr_count, pack_beats  # noqa: E402
 from atd_model.top import AtdModel, _Table  # noqa: E402
 
 HEADER = REPO / "sw" / "atd_regs.h"
@@ -42,10 +42,9 @@ TABLE_ERROR = Status.TABLE_ERROR
 # a cap of 15 without a stop rule runs 31 halves, the most a status can report
 NO_EFFECT_HALVES = 31
 
-# an abort may land a few beats before or after the write to ABORT completes, because the
-# register write and the two-beat input buffer each add latency the ports do not show
-ABORT_WINDOW_BEATS = 3
-ABORT_WINDOW_CYCLES = 24
+# accepted beats kept with the model as it was before each, so an abort can be applied
+# ahead of the beats still in the two-beat input buffer
+ABORT_HISTORY_BEATS = 8
 ABORT_RESOLVE_CYCLES = 400000
 
 
@@ -54,12 +53,11 @@ class World:
     model: AtdModel
     label: str = "nominal"
     decode_abort: int | None = None
-    deferred: tuple | None = None
     packet_cursor: int = 0
     effect: bool = False
 
     def fork(self, label=None):
-        copy = World(self.model.fork(), self.label, self.decode_abort, self.deferred, self.packet_cursor, self.effect)
+        copy = World(self.model.fork(), self.label, self.decode_abort, self.packet_cursor, self.effect)
         if label is not None:
             copy.label = label
         return copy
@@ -69,7 +67,6 @@ class World:
         loading = model.loading
         return (
             self.decode_abort,
-            self.deferred,
             model.stray_count,
             model.irq_stray,
             model.draining,
@@ -81,6 +78,32 @@ class World:
             tuple(sorted(model.expected_status)),
             sum(1 for packet in model.expected_packets[self.packet_cursor :] if packet),
         )
+
+
+@dataclass
+class Taken:
+    cycle: int
+    worlds: list
+    beat: object
+    may_hold: bool
+    head: int | None = None
+
+
+@dataclass
+class Access:
+    start: int
+    done: int
+    data: int
+    error: bool
+    tready: int
+
+
+def writer_may_hold(job):
+    # the channel buffer writer keeps up when every group of eight steps brings 16 LLRs
+    if job.block_len % 8:
+        return True
+    kept = kept_steps(job).sum(axis=1).reshape(-1, 8).sum(axis=1)
+    return bool((kept < 16).any())
 
 
 def run_periph(test_file, parameters):
@@ -160,8 +183,12 @@ class PeriphBench(Bench):
         self.records = []
         self.pushed = []
         self.tables = {}
-        self.recent = deque(maxlen=ABORT_WINDOW_BEATS)
+        self.recent = deque(maxlen=ABORT_HISTORY_BEATS)
+        self.taken_log = deque(maxlen=4096)
+        self.heading = None
+        self.fill = None
         self.open_abort = None
+        self.abort_writes = []
         self.landings = []
 
     @classmethod
@@ -199,7 +226,13 @@ class PeriphBench(Bench):
         gaps = random_gaps(self.in_gap_rate, self.seed("input gaps"), self.in_stall_rate)
         while True:
             await RisingEdge(dut.clk_i)
-            if self.presented is not None and int(dut.s_axis_tvalid_i.value) and int(dut.s_axis_tready_o.value):
+            ready = int(dut.s_axis_tready_o.value)
+
+            # the newest beat is at the head of the input buffer once ready is high again
+            if self.heading is not None and ready:
+                self.heading.head = self.cycle
+                self.heading = None
+            if self.presented is not None and int(dut.s_axis_tvalid_i.value) and ready:
                 self.beats_taken += 1
                 taken, to_model = self.presented
                 self.presented = None
@@ -211,7 +244,7 @@ class PeriphBench(Bench):
             if beat is None:
                 dut.s_axis_tvalid_i.value = 0
                 dut.s_axis_tlast_i.value = 0
-                if not self.input_queue:
+                if not self.input_queue and self.heading is None:
                     self.input_idle.set()
                     self.input_wake.clear()
                     await self.input_wake.wait()
@@ -231,18 +264,26 @@ class PeriphBench(Bench):
             self.input_wake.set()
 
     def accept(self, beat):
-        self.recent.append((self.cycle, [world.fork() for world in self.worlds], beat))
+        loads = [world.model.loading for world in self.worlds]
+        may_hold = any(load is not None and load.has_buffer and writer_may_hold(load.job) for load in loads)
+        taken = Taken(self.cycle, [world.fork() for world in self.worlds], beat, may_hold)
+        self.recent.append(taken)
+        self.taken_log.append(taken)
+        self.heading = taken
         for world in self.worlds:
             self.give(world, beat)
 
+        # a packet that ended early is filled while the beats behind it wait in the buffer
+        for load, world in zip(loads, self.worlds):
+            model = world.model
+            if load is None or not load.has_buffer or model.loading is not None and model.loading.job is load.job:
+                continue
+            entry = next((entry for entry in model.pending if entry.job is load.job), None)
+            if entry is not None and entry.status.length_error:
+                self.fill = (self.cycle, self.cycle + 3 * -(-load.job.block_len // 16) + 2)
+
     def give(self, world, beat):
         world.model.input_beats([beat])
-        if world.deferred is None:
-            return
-        tag, beats, ahead = world.deferred
-        world.deferred = (tag, beats - 1, ahead) if beats > 1 else None
-        if world.deferred is None:
-            self.land(world, tag, ahead)
 
     def send_idle_strays(self, beats):
         # with no job awaiting a packet these are discarded as they arrive
@@ -342,48 +383,69 @@ class PeriphBench(Bench):
         else:
             model.abort(tag)
 
-    def branch_abort(self, tag):
-        now = self.cycle
-        bases = [("at the write", 0, self.worlds)]
-        recent = [entry for entry in self.recent if now - entry[0] <= ABORT_WINDOW_CYCLES]
-        for index, (_, before, _) in enumerate(recent):
-            bases.append((f"{len(recent) - index} beats earlier", len(recent) - index, before))
+    def buffered_options(self, written, ready):
+        # the input buffer is full exactly when ready is low and holds the beat accepted in
+        # the cycle before the write. An older beat is left only while the writer, a fill or
+        # a waiting first beat keeps it there.
+        if not ready:
+            return [2]
+        newest = next((taken for taken in reversed(self.taken_log) if taken.cycle < written), None)
+        if newest is None:
+            return [0]
+        if newest.cycle == written - 1:
+            return [1]
+        filling = self.fill is not None and self.fill[0] < newest.cycle and written <= self.fill[1]
+        if newest.beat.tuser or newest.may_hold or filling:
+            return [0, 1]
+        return [0]
 
+    def branch_abort(self, tag, written, ready):
         candidates = []
-        for name, back, worlds in bases:
-            replay = [beat for _, _, beat in recent[len(recent) - back :]]
-            for world in worlds:
+        for held in self.buffered_options(written, ready):
+            later = [taken for taken in self.recent if taken.cycle >= written]
+            count = held + len(later)
+            replay = list(self.recent)[len(self.recent) - count :] if count else []
+            if count > len(self.recent):
+                # beats the history has dropped since a model change must still be unread
+                assert all(len(world.model.backlog) >= count for world in self.worlds), (
+                    f"abort at cycle {written} finds {held} beats in the input buffer that the model has already taken"
+                )
+                bases = self.worlds
+                replay = []
+            else:
+                bases = replay[0].worlds if replay else self.worlds
+            for world in bases:
                 for ahead in range(3):
-                    candidate = world.fork(f"{name}, {ahead} jobs ended")
-                    self.land(candidate, tag, ahead)
-                    for beat in replay:
-                        self.give(candidate, beat)
-                    candidates.append(candidate)
-        for world in self.worlds:
-            for beats in range(1, ABORT_WINDOW_BEATS + 1):
-                for ahead in range(3):
-                    candidate = world.fork(f"{beats} beats later, {ahead} jobs ended")
-                    candidate.deferred = (tag, beats, ahead)
+                    candidate = world.fork(f"{held} beats in the buffer, {ahead} jobs ended")
+                    self.land_at(candidate, tag, ahead, written, [taken for taken in replay])
                     candidates.append(candidate)
         self.keep(candidates)
-        self.open_abort = (tag, now)
-
-    def expire(self):
-        if self.open_abort is None:
-            return
-        tag, written = self.open_abort
-        if self.cycle - written <= ABORT_WINDOW_CYCLES:
-            return
-        for world in self.worlds:
-            if world.deferred is not None:
-                _, _, ahead = world.deferred
-                world.deferred = None
-                self.land(world, tag, ahead)
-
-        # an abort that found no unfinished job in any reading is settled without a record
+        self.open_abort = (tag, written)
+        self.abort_writes.append((written, tag))
         if not any(world.effect for world in self.worlds):
             self.open_abort = None
-        self.keep(self.worlds)
+
+    def land_at(self, world, tag, ahead, written, replay):
+        # a first beat at the head ends a started packet one cycle before the write and
+        # marks an awaited packet as lost two cycles before it
+        model = world.model
+        load = model.loading
+        if replay and replay[0].beat.tuser and replay[0].head is not None and load is not None:
+            first = replay[0]
+            started = load.started and load.has_buffer and load.job.tag == tag
+            awaited = not load.started and load.has_buffer and load.job.tag == tag
+            named = any(job.tag == first.beat.tid for job in model.queue)
+            if started and first.head <= written - 1 or awaited and named and first.head <= written - 2:
+                self.give(world, first.beat)
+                replay = replay[1:]
+        self.land(world, tag, ahead)
+        for taken in replay:
+            self.give(world, taken.beat)
+
+    def expire(self):
+        # every abort is placed exactly at its write, so only a record can settle it
+        if self.open_abort is not None and not any(world.effect for world in self.worlds):
+            self.open_abort = None
 
     def run_for_record(self, world, tag):
         model = world.model
@@ -404,10 +466,6 @@ class PeriphBench(Bench):
         return True
 
     def resolve(self, world, tag, halves):
-        if world.deferred is not None and world.deferred[0] == tag:
-            _, _, ahead = world.deferred
-            world.deferred = None
-            self.land(world, tag, ahead)
         if world.decode_abort != tag:
             return
         world.decode_abort = None
@@ -423,7 +481,6 @@ class PeriphBench(Bench):
         while self.received:
             beats = self.received[0]
             tag = beats[0].tid
-            self.expire()
             for world in self.worlds:
                 if world.decode_abort == tag:
                     self.resolve(world, tag, None)
@@ -455,7 +512,6 @@ class PeriphBench(Bench):
     def check_record(self, cpl0, cpl1):
         tag = cpl0 & 0xFF
         result = (cpl0 >> 8) & 0x7
-        self.expire()
         survivors = []
         expected = None
         readings = {}
@@ -584,9 +640,41 @@ class PeriphBench(Bench):
         states = self.states_of(tag)
         if decoding:
             assert states <= {"loaded", None}, f"tag {tag} is {states} in the model, not loaded or ended"
-        await self.write(Reg.ABORT, tag)
-        self.branch_abort(tag & 0xFF)
+        async with self.apb_lock:
+            written = await self.access(Reg.ABORT, tag)
+        self.abort_access = written
+        self.branch_abort(tag & 0xFF, written.done, written.tready)
         return states
+
+    async def access(self, address, value=None):
+        # one APB access driven edge by edge, for callers that hold the APB lock and need the
+        # cycle in which pready_o is high. Setup starts at the next falling edge, so calls
+        # in a row give back-to-back accesses.
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.paddr_i.value = int(address)
+        dut.pwrite_i.value = int(value is not None)
+        dut.pwdata_i.value = 0 if value is None else int(value) & 0xFFFFFFFF
+        dut.penable_i.value = 0
+        dut.psel_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.penable_i.value = 1
+        start = self.cycle + 1
+        while True:
+            await RisingEdge(dut.clk_i)
+            if int(dut.pready_o.value):
+                break
+        result = Access(
+            start,
+            self.cycle,
+            int(dut.prdata_o.value),
+            bool(int(dut.pslverr_o.value)),
+            int(dut.s_axis_tready_o.value),
+        )
+        dut.psel_i.value = 0
+        dut.penable_i.value = 0
+        dut.pwrite_i.value = 0
+        return result
 
     def states_of(self, tag):
         return {world.model.state_of(tag) for world in self.worlds}
@@ -600,7 +688,6 @@ class PeriphBench(Bench):
 
     async def wait_abort(self, cycles=ABORT_RESOLVE_CYCLES):
         for _ in range(cycles // 16):
-            self.expire()
             if self.open_abort is None:
                 return
             if not self.auto_pop and (await self.read(Reg.STATUS) >> 5) & 0x1F:
@@ -674,7 +761,6 @@ class PeriphBench(Bench):
     async def check_stray(self):
         count = await self.read(Reg.STRAY_COUNT)
         stray = bool(await self.read(Reg.IRQ_STATUS) & IRQ_STRAY)
-        self.expire()
         survivors = [world for world in self.worlds if (world.model.stray_count, world.model.irq_stray) == (count, stray)]
         assert survivors, (
             f"STRAY_COUNT {count} and STRAY {int(stray)}, model expects "

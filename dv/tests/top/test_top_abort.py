@@ -1,13 +1,35 @@
+import dataclasses
+
 import cocotb
+import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb import start_soon
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from dv.tests.top.tb import build_id, build_params
 from dv.tests.top.tb_periph import ABORTED, CAP, CONFIG_ERROR, PeriphBench, Reg, run_periph
 
+from atd_model.stream import condition, llr_count, unpack_lanes  # noqa: E402
+
 SHORT = 64
 LONG = 300
 WATCHDOG_US = 1500
+UNUSED_TAG = 0
+
+# cycles from the ABORT write to the record entering the completion queue
+QUEUED_RECORD = 1
+LOADING_RECORD = 3
+CUT_RECORD = 8
+BETWEEN_RECORD = 4
+
+# the job behind a loading abort reads its held first beat in t+25, and a job that waits
+# for a channel buffer reads it in t+2
+NEXT_JOB_READ = 25
+WAITING_JOB_READ = 2
+
+# an abort during the fill of a packet that ended early reports a part of the fill and
+# length_error 1, against the whole fill that the model counts
+FILL_FAULT = True
 
 # fewer random rounds on the slower builds with more engines, enough for every kind of
 # abort that the test requires on seed 1
@@ -21,10 +43,51 @@ BUILDS = [
 ]
 
 
+class Aim(RuntimeError):
+    # the stimulus missed the cycle it aimed at, which is no verdict on the block
+    pass
+
+
+class Watch:
+    def __init__(self, tb):
+        self.tb = tb
+        self.ready = {}
+        self.irq = {}
+        self.task = start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.ready[self.tb.cycle] = int(dut.s_axis_tready_o.value)
+            self.irq[self.tb.cycle] = int(dut.irq_o.value)
+
+    def low(self, first, last):
+        return [cycle for cycle in range(first, last + 1) if not self.ready[cycle]]
+
+    def irq_rise(self, first):
+        return next((cycle for cycle in sorted(self.irq) if cycle >= first and self.irq[cycle]), None)
+
+    async def check_record_at(self, written, delay, what):
+        # the record shows in STATUS and raises irq_o one cycle after it enters the queue
+        await ClockCycles(self.tb.dut.clk_i, delay + 4)
+        assert not self.irq[written], f"irq_o already high in the cycle of the ABORT write ({what})"
+        rise = self.irq_rise(written)
+        assert rise == written + delay + 1, (
+            f"{what}: irq_o rose {None if rise is None else rise - written} cycles after the ABORT write, "
+            f"expected {delay + 1} (record in t+{delay})"
+        )
+
+
 async def bench(dut, name, **options):
     tb = await PeriphBench.create(dut, name, **options)
     await tb.load_random(0, SHORT)
     await tb.load_random(1, LONG)
+
+    # an ABORT write of a tag that no job carries gives the wait states of the port
+    async with tb.apb_lock:
+        written = await tb.access(Reg.ABORT, UNUSED_TAG)
+    tb.abort_wait = written.done - written.start
     return tb
 
 
@@ -56,27 +119,421 @@ async def clean_jobs(tb, count=2):
         await tb.submit_job(short_job(tb, terminated=index == 0), 2.5)
 
 
+def accepted(tb, beat):
+    return next((taken for taken in tb.taken_log if taken.beat is beat), None)
+
+
+async def wait_taken(tb, beat, cycles=4000):
+    for _ in range(cycles):
+        if accepted(tb, beat) is not None:
+            return accepted(tb, beat).cycle
+        await RisingEdge(tb.dut.clk_i)
+    raise Aim(f"beat {beat} not accepted within {cycles} cycles")
+
+
+def predict(tb, stream, beat):
+    # beats of a stream that flows without gaps are accepted one per cycle
+    last = tb.taken_log[-1]
+    ahead = next(index for index, item in enumerate(stream) if item is beat)
+    done = next(index for index, item in enumerate(stream) if item is last.beat)
+    return last.cycle + ahead - done
+
+
+async def abort_at(tb, tag, cycle, decoding=False):
+    # setup is driven after the rising edge two cycles and the wait states ahead of pready_o.
+    # Each test starts its clock where the last one ended, so only rising edges count cycles.
+    last = cycle - 2 - tb.abort_wait
+    await RisingEdge(tb.dut.clk_i)
+    while tb.cycle < last:
+        await RisingEdge(tb.dut.clk_i)
+    if tb.cycle != last:
+        raise Aim(f"ABORT write aimed at cycle {cycle} started too late (cycle {tb.cycle})")
+    states = await tb.abort(tag, decoding=decoding)
+    written = tb.abort_writes[-1][0]
+    if written != cycle:
+        access = tb.abort_access
+        raise Aim(
+            f"ABORT write aimed at cycle {cycle} with {tb.abort_wait} wait states completed in {written} "
+            f"(access from {access.start})"
+        )
+    return states
+
+
+async def abort_then(tb, tag, steps):
+    # the ABORT write and the accesses after it run back to back under one lock
+    await tb.wait_abort()
+    results = []
+    async with tb.apb_lock:
+        written = await tb.access(Reg.ABORT, tag)
+        for step in steps:
+            if step is None:
+                await FallingEdge(tb.dut.clk_i)
+                continue
+            results.append(await tb.access(*step))
+    tb.branch_abort(tag & 0xFF, written.done, written.tready)
+    return written.done, results
+
+
+def counts(tb, job, beats):
+    values = np.concatenate([unpack_lanes(item.tdata) for item in beats])[: llr_count(job)]
+    _, saturated, erased = condition(values, job.rescale, tb.params.llr_width)
+    return saturated, erased
+
+
+def fields_of(record):
+    return (record.result, record.halves, record.length_error, record.saturated, record.erased)
+
+
+def records_in(status):
+    return (status >> 5) & 0x1F
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_unrelated_tag(dut):
+    tb = await bench(dut, "abort_unrelated_tag")
+    job = short_job(tb)
+    await tb.push(job)
+    await ClockCycles(dut.clk_i, 40)
+    watch = Watch(tb)
+    stream = tb.block_of(job, 2.5)
+    tb.send(stream)
+
+    # the held buffer fills once, so ready is low in t+1 only and the packet is whole
+    await wait_taken(tb, stream[2])
+    written = predict(tb, stream, stream[6]) + 2
+    assert await abort_at(tb, UNUSED_TAG, written) == {None}
+    await ClockCycles(dut.clk_i, 8)
+    assert watch.low(written - 4, written + 6) == [written + 1], (
+        f"ready low in cycles {[cycle - written for cycle in watch.low(written - 4, written + 6)]} of the ABORT write"
+    )
+    record = await tb.wait_record(job.tag)
+    assert record.result != ABORTED
+    await tb.finish()
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def abort_queued(dut):
     tb = await bench(dut, "abort_queued")
-    waiting, queued, behind = short_job(tb), short_job(tb), short_job(tb)
+    waiting, queued, behind = short_job(tb), long_job(tb), short_job(tb)
     for item in (waiting, queued, behind):
         await tb.push(item)
+    await ClockCycles(dut.clk_i, 40)
+    watch = Watch(tb)
 
-    assert await tb.abort(queued.tag) == {"queued"}
+    # the record enters in t+1, so table 1 is free for a TBL_OPEN whose access begins in t+2
+    written, (opened, status) = await abort_then(tb, queued.tag, [(Reg.TBL_OPEN, 1 | LONG << 16), (Reg.STATUS,)])
+    assert opened.start == written + 2
+    assert not opened.error, f"TBL_OPEN of the aborted queued job's table refused in t+{opened.start - written}"
+    tb.model_table_open(1)
+    assert status.data & 0x1F == 1 and records_in(status.data) == 1, (
+        f"STATUS {status.data:#x} in t+{status.done - written}, expected the job behind queued and one record"
+    )
+    await watch.check_record_at(written, QUEUED_RECORD, "queued abort")
     record = await tb.wait_record(queued.tag)
-    assert record.result == ABORTED and record.halves == 0
+    assert fields_of(record) == (ABORTED, 0, False, 0, 0)
+    await tb.load_random(1, LONG)
 
     # the tag stays reserved until its late packet is discarded
-    await tb.push(short_job(tb).replace(tag=queued.tag), refused=True)
+    await tb.push(long_job(tb).replace(tag=queued.tag), refused=True)
     for item in (waiting, queued, behind):
-        tb.send(tb.block_of(item, 2.5))
+        tb.send(tb.block_of(item, ebn0_of(item)))
     await tb.wait_input()
     await tb.check_stray()
 
     # the new job reuses the tag and must decode its own packet
     await tb.submit_job(short_job(tb, terminated=False).replace(tag=queued.tag), 2.5)
     await clean_jobs(tb)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_mid_packet(dut):
+    tb = await bench(dut, "abort_mid_packet")
+    victim, behind = short_job(tb, rescale=2), short_job(tb)
+    await tb.push(victim)
+    await tb.push(behind)
+    await ClockCycles(dut.clk_i, 40)
+    watch = Watch(tb)
+    own, later = tb.block_of(victim, 2.5), tb.block_of(behind, 2.5)
+    stream = own + later
+    tb.send(stream)
+
+    await wait_taken(tb, own[2])
+    written = predict(tb, stream, own[9]) + 2
+    await abort_at(tb, victim.tag, written)
+    await watch.check_record_at(written, LOADING_RECORD, "loading abort")
+    record = await tb.wait_record(victim.tag)
+    await tb.wait_input()
+
+    # beats accepted up to t-2 count, the rest of the packet is stray
+    kept = [item for item in own if accepted(tb, item).cycle <= written - 2]
+    if len(kept) != 10:
+        raise Aim(f"{len(kept)} beats of the aborted packet accepted by t-2, aimed at 10")
+    assert fields_of(record) == (ABORTED, 0, False, *counts(tb, victim, kept)), f"record {record}"
+    assert await tb.read(Reg.STRAY_COUNT) == len(own) - len(kept)
+    await tb.check_stray()
+    assert not watch.ready[written + 1] and watch.ready[written + 2], (
+        f"ready {[watch.ready[written + offset] for offset in range(4)]} in t to t+3"
+    )
+
+    # the held first beat of the next packet is read in t+25, so its third beat waits until t+26
+    if accepted(tb, later[1]).cycle >= written + NEXT_JOB_READ - 1:
+        raise Aim("the next packet's second beat arrived too late to fill the buffer")
+    resumed = accepted(tb, later[2]).cycle
+    assert resumed == written + NEXT_JOB_READ + 1, f"the next job's third beat accepted in t+{resumed - written}"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_loading_table(dut):
+    tb = await bench(dut, "abort_loading_table")
+    opening = (Reg.TBL_OPEN, 1 | LONG << 16)
+
+    # the record enters in t+3, so a TBL_OPEN whose access begins in t+2 is refused, one
+    # that begins in t+4 is accepted, and STATUS counts the record from t+4
+    for steps, begins in (([opening, (Reg.STATUS,)], 2), ([None, None, opening], 4), ([(Reg.STATUS,)] * 3, None)):
+        job = long_job(tb)
+        await tb.push(job)
+        stream = tb.block_of(job, 1.0)
+        tb.send(stream[:5])
+        await tb.wait_input()
+        watch = Watch(tb)
+        written, results = await abort_then(tb, job.tag, steps)
+        entered = written + LOADING_RECORD
+        opened = None
+        for result, step in zip(results, [step for step in steps if step is not None]):
+            if step[0] == Reg.TBL_OPEN:
+                opened = result
+            else:
+                shown = records_in(result.data)
+                assert shown == int(result.done > entered), f"STATUS shows {shown} records in t+{result.done - written}"
+        if opened is not None:
+            if opened.start != written + begins:
+                raise Aim(f"TBL_OPEN access began in t+{opened.start - written}, aimed at t+{begins}")
+            assert opened.error == (opened.start <= entered), (
+                f"TBL_OPEN with access from t+{opened.start - written} {'refused' if opened.error else 'accepted'}"
+            )
+            if not opened.error:
+                tb.model_table_open(1)
+
+        await watch.check_record_at(written, LOADING_RECORD, "loading abort")
+        record = await tb.wait_record(job.tag)
+        assert fields_of(record) == (ABORTED, 0, False, *counts(tb, job, stream[:5]))
+        await tb.push(long_job(tb).replace(tag=job.tag), refused=True)
+        tb.send(stream[5:])
+        await tb.wait_input()
+        if opened is not None and not opened.error:
+            await tb.load_random(1, LONG)
+    await tb.submit_job(long_job(tb, iter_cap=2), 1.0)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_loaded(dut):
+    tb = await bench(dut, "abort_loaded")
+    decoding, loaded, waiting = long_job(tb), short_job(tb, rescale=3), short_job(tb)
+    await submit_all(tb, [decoding, loaded, waiting])
+
+    # both channel buffers are taken, so the third packet's first beat is held
+    await tb.wait_state(waiting.tag, {"waiting"})
+    assert await tb.input_held(100), "a packet was taken while both channel buffers were in use"
+    watch = Watch(tb)
+    reuse = short_job(tb).replace(tag=loaded.tag)
+    staging = [(Reg.DESC0 + 4 * index, word) for index, word in enumerate(reuse.desc_words())]
+    async with tb.apb_lock:
+        for step in staging:
+            await tb.access(*step)
+    written, (early, late) = await abort_then(tb, loaded.tag, [(Reg.PUSH, 1), (Reg.PUSH, 1)])
+    entered = written + LOADING_RECORD
+
+    # the tag is free from the cycle after the record
+    assert (early.error, late.error) == (early.done <= entered, late.done <= entered), (
+        f"PUSH of the aborted tag in t+{early.done - written} and t+{late.done - written} gave PSLVERR "
+        f"{int(early.error)} and {int(late.error)}"
+    )
+    if early.error == late.error:
+        raise Aim(f"both PUSH writes fell on one side of t+{LOADING_RECORD + 1}")
+
+    # the freed buffer lets the waiting job read its held beat in t+2
+    await watch.check_record_at(written, LOADING_RECORD, "loaded abort")
+    assert watch.low(written - 2, written + WAITING_JOB_READ) == list(range(written - 2, written + WAITING_JOB_READ + 1))
+    assert watch.ready[written + WAITING_JOB_READ + 1], "ready still low in the cycle after the waiting job's first read"
+    record = await tb.wait_record(loaded.tag, cycles=2000)
+    assert record.result == ABORTED and record.halves == 0 and record.saturated > 0
+    assert tb.record_of(decoding.tag) is None, "the abort did not complete ahead of the decoding job"
+
+    # the model frees the tag once the record shows that the job had not started decoding
+    assert all(tb.each(lambda model: model.push(reuse)))
+    tb.pushed.append(reuse)
+    tb.send(tb.block_of(reuse, 2.5))
+    await clean_jobs(tb)
+    await tb.finish()
+
+
+async def measure_halves(tb):
+    # one undisturbed long job gives the length of a half, in cycles
+    reference = long_job(tb)
+    await tb.submit_job(reference, 1.0)
+    await tb.wait_input()
+    start = tb.cycle
+    record = await tb.wait_record(reference.tag, cycles=tb.budget([reference]))
+    assert record.result == CAP and record.halves == 31
+    return (tb.cycle - start) / 31
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_decoding(dut):
+    tb = await bench(dut, "abort_decoding")
+    half = await measure_halves(tb)
+    tb.log.info("a half of K=%d takes about %.0f cycles", LONG, half)
+
+    # aimed at the middle of the first half, of a D1 (half 4) and of a D2 (half 7)
+    for target in (0.5, 4.5, 7.5):
+        victim, follower = long_job(tb, soft_en=True), short_job(tb)
+        await submit_all(tb, [victim, follower])
+        await tb.wait_input()
+        await ClockCycles(tb.dut.clk_i, int(target * half))
+        watch = Watch(tb)
+        await tb.abort(victim.tag, decoding=True)
+        written = tb.abort_writes[-1][0]
+        await watch.check_record_at(written, CUT_RECORD, f"abort {target} halves into a decode")
+        record = await tb.wait_record(victim.tag, cycles=2000)
+        assert fields_of(record)[:2] == (ABORTED, int(target)), (
+            f"abort {target:.1f} halves into a 31-half job reported {record}"
+        )
+        await tb.wait_record(follower.tag, cycles=tb.budget([follower]))
+    await clean_jobs(tb)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_between_halves(dut):
+    tb = await bench(dut, "abort_between_halves")
+    tb.sink_stalled = True
+    held = [short_job(tb, stab_en=False, iter_cap=1) for _ in range(2)]
+    await submit_all(tb, held)
+    for item in held:
+        await tb.wait_record(item.tag)
+
+    # both output buffer halves hold a packet, so the job waits before its third half
+    victim = long_job(tb, soft_en=True)
+    await tb.submit_job(victim, 1.0)
+    await tb.wait_input()
+    await ClockCycles(dut.clk_i, 6000)
+    watch = Watch(tb)
+    await tb.abort(victim.tag, decoding=True)
+    written = tb.abort_writes[-1][0]
+    await watch.check_record_at(written, BETWEEN_RECORD, "abort between halves")
+    record = await tb.wait_record(victim.tag, cycles=2000)
+    assert fields_of(record)[:2] == (ABORTED, 2), f"abort while waiting for the output buffer reported {record}"
+    tb.sink_stalled = False
+    await clean_jobs(tb)
+    await tb.finish()
+
+
+async def cut_case(dut, name, offset):
+    # the next packet's first beat is accepted offset cycles before the ABORT write
+    tb = await bench(dut, name)
+    victim, behind = short_job(tb), short_job(tb)
+    await tb.push(victim)
+    await tb.push(behind)
+    await ClockCycles(dut.clk_i, 40)
+    watch = Watch(tb)
+    own, later = tb.block_of(victim, 2.5), tb.block_of(behind, 2.5)
+    stream = own[:6] + later
+    tb.send(stream)
+    await wait_taken(tb, own[2])
+    written = predict(tb, stream, later[0]) + offset
+    await abort_at(tb, victim.tag, written)
+    await tb.wait_input()
+    first = accepted(tb, later[0])
+    if first.cycle != written - offset or first.head != first.cycle + 1:
+        raise Aim(f"first beat accepted in t{first.cycle - written} reached the head in t{first.head - written}")
+
+    # reaching the head in t-1 ends the packet with its fill, later it leaves the job loading
+    await watch.check_record_at(written, LOADING_RECORD, f"abort with the next first beat in t-{offset}")
+    record = await tb.wait_record(victim.tag)
+    saturated, erased = counts(tb, victim, own[:6])
+    if offset >= 2:
+        expected = (ABORTED, 0, True, saturated, erased + llr_count(victim) - 6 * 16)
+    else:
+        expected = (ABORTED, 0, False, saturated, erased)
+    assert fields_of(record) == expected, f"record {record}, expected {expected}"
+    await tb.finish()
+
+
+async def lost_case(dut, name, offset):
+    # the awaited packet's place is taken by the next job's first beat, accepted offset
+    # cycles before the ABORT write
+    tb = await bench(dut, name)
+    victim, behind = short_job(tb), short_job(tb)
+    await tb.push(victim)
+    await tb.push(behind)
+    await ClockCycles(dut.clk_i, 40)
+    watch = Watch(tb)
+    later = tb.block_of(behind, 2.5)
+    await RisingEdge(dut.clk_i)
+    sent = tb.cycle
+    tb.send(later)
+    written = sent + 2 + offset
+    await abort_at(tb, victim.tag, written)
+    await tb.wait_input()
+    first = accepted(tb, later[0])
+    if first.cycle != written - offset or first.head != first.cycle + 1:
+        raise Aim(f"first beat accepted in t{first.cycle - written} reached the head in t{first.head - written}")
+
+    # reaching the head in t-2 marks the packet as lost, later it leaves the job loading
+    await watch.check_record_at(written, LOADING_RECORD, f"abort with the next first beat in t-{offset}")
+    record = await tb.wait_record(victim.tag)
+    if offset >= 3:
+        expected = (ABORTED, 0, True, 0, llr_count(victim))
+    else:
+        expected = (ABORTED, 0, False, 0, 0)
+    assert fields_of(record) == expected, f"record {record}, expected {expected}"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_before_cut(dut):
+    await cut_case(dut, "abort_before_cut", 1)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=FILL_FAULT)
+async def abort_after_cut(dut):
+    await cut_case(dut, "abort_after_cut", 2)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_before_loss(dut):
+    await lost_case(dut, "abort_before_loss", 2)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=FILL_FAULT)
+async def abort_after_loss(dut):
+    await lost_case(dut, "abort_after_loss", 3)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=FILL_FAULT)
+async def abort_during_fill(dut):
+    tb = await bench(dut, "abort_during_fill")
+    victim = short_job(tb)
+    await tb.push(victim)
+    await ClockCycles(dut.clk_i, 40)
+    watch = Watch(tb)
+    own = tb.block_of(victim, 2.5)[:4]
+    own[-1] = dataclasses.replace(own[-1], tlast=1)
+    tb.send(own)
+
+    # TLAST on the fourth beat ends the packet, and the abort comes while the rest is filled
+    await wait_taken(tb, own[1])
+    written = predict(tb, own, own[3]) + 4
+    await abort_at(tb, victim.tag, written)
+    await watch.check_record_at(written, LOADING_RECORD, "abort during the fill")
+    record = await tb.wait_record(victim.tag)
+    saturated, erased = counts(tb, victim, own)
+    expected = (ABORTED, 0, True, saturated, erased + llr_count(victim) - 4 * 16)
+    assert fields_of(record) == expected, f"record {record}, expected {expected}"
+    await tb.submit_job(short_job(tb), 2.5)
     await tb.finish()
 
 
@@ -122,65 +579,6 @@ async def abort_waiting_for_buffer(dut):
     await tb.wait_input(cycles=tb.budget([busy, loaded]))
     await tb.check_stray()
     await tb.submit_job(short_job(tb).replace(tag=waiting.tag), 2.5)
-    await tb.finish()
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def abort_loaded(dut):
-    tb = await bench(dut, "abort_loaded")
-    decoding, loaded = long_job(tb), short_job(tb, rescale=3)
-    await submit_all(tb, [decoding, loaded])
-    await tb.wait_state(loaded.tag, {"loaded"})
-    await ClockCycles(dut.clk_i, 50)
-
-    # loaded behind a long decode, so it completes at once with the counts of its packet
-    assert await tb.abort(loaded.tag) == {"loaded"}
-    record = await tb.wait_record(loaded.tag, cycles=2000)
-    assert record.result == ABORTED and record.halves == 0 and record.saturated > 0
-    assert tb.record_of(decoding.tag) is None, "the abort did not complete ahead of the decoding job"
-
-    # the whole packet was taken, so the tag is free at once
-    await tb.submit_job(short_job(tb).replace(tag=loaded.tag), 2.5)
-    await clean_jobs(tb)
-    await tb.finish()
-
-
-async def measure_halves(tb):
-    # one undisturbed long job gives the length of a half, in cycles
-    reference = long_job(tb)
-    await tb.submit_job(reference, 1.0)
-    await tb.wait_input()
-    start = tb.cycle
-    record = await tb.wait_record(reference.tag, cycles=tb.budget([reference]))
-    assert record.result == CAP and record.halves == 31
-    return (tb.cycle - start) / 31
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def abort_decoding(dut):
-    tb = await bench(dut, "abort_decoding")
-    half = await measure_halves(tb)
-    tb.log.info("a half of K=%d takes about %.0f cycles", LONG, half)
-
-    # aim at the middle of a D1 (half 4), of a D2 (half 7) and of the first half
-    seen = []
-    for target in (4.5, 7.5, 0.3):
-        victim, follower = long_job(tb, soft_en=True), short_job(tb)
-        await submit_all(tb, [victim, follower])
-        await tb.wait_input()
-        await ClockCycles(tb.dut.clk_i, int(target * half))
-        await tb.abort(victim.tag, decoding=True)
-        record = await tb.wait_record(victim.tag, cycles=int(4 * half) + 2000)
-        assert record.result == ABORTED, f"abort {target:.1f} halves into a 31-half job reported {record}"
-        assert record.halves < 31 and not record.crc_pass
-        seen.append(record.halves)
-        await tb.wait_record(follower.tag, cycles=tb.budget([follower]))
-
-    tb.log.info("aborts landed after %s halves", seen)
-    assert all(abs(halves - int(target)) <= 1 for halves, target in zip(seen, (4.5, 7.5, 0.3))), (
-        f"aborts aimed at halves 4, 7 and 0 cut the job after {seen} halves"
-    )
-    await clean_jobs(tb)
     await tb.finish()
 
 
@@ -326,3 +724,4 @@ async def random_aborts(dut):
 @pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
 def test_top_abort(parameters):
     run_periph(__file__, parameters)
+
