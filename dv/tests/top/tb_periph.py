@@ -45,6 +45,7 @@ NO_EFFECT_HALVES = 31
 # accepted beats kept with the model as it was before each, so an abort can be applied
 # ahead of the beats still in the two-beat input buffer
 ABORT_HISTORY_BEATS = 8
+BEGIN_LOAD_CYCLES = 20
 ABORT_RESOLVE_CYCLES = 400000
 
 
@@ -85,7 +86,7 @@ class Taken:
     cycle: int
     worlds: list
     beat: object
-    may_hold: bool
+    hold_until: int
     head: int | None = None
 
 
@@ -104,6 +105,18 @@ def writer_may_hold(job):
         return True
     kept = kept_steps(job).sum(axis=1).reshape(-1, 8).sum(axis=1)
     return bool((kept < 16).any())
+
+
+def load_cycles(job):
+    # the channel buffer load after a packet ends, the longest a beat can wait for the writer
+    return 3 * -(-job.block_len // 16)
+
+
+def unique_worlds(worlds):
+    unique = {}
+    for world in worlds:
+        unique.setdefault(world.signature(), world)
+    return list(unique.values())
 
 
 def run_periph(test_file, parameters):
@@ -264,9 +277,11 @@ class PeriphBench(Bench):
             self.input_wake.set()
 
     def accept(self, beat):
+        # a first beat may also wait while the job taken for it begins to load
         loads = [world.model.loading for world in self.worlds]
-        may_hold = any(load is not None and load.has_buffer and writer_may_hold(load.job) for load in loads)
-        taken = Taken(self.cycle, [world.fork() for world in self.worlds], beat, may_hold)
+        holds = [load_cycles(load.job) for load in loads if load is not None and load.has_buffer and writer_may_hold(load.job)]
+        hold_until = self.cycle + max(holds + [BEGIN_LOAD_CYCLES if beat.tuser else 0]) + 2
+        taken = Taken(self.cycle, [world.fork() for world in self.worlds], beat, hold_until)
         self.recent.append(taken)
         self.taken_log.append(taken)
         self.heading = taken
@@ -280,7 +295,7 @@ class PeriphBench(Bench):
                 continue
             entry = next((entry for entry in model.pending if entry.job is load.job), None)
             if entry is not None and entry.status.length_error:
-                self.fill = (self.cycle, self.cycle + 3 * -(-load.job.block_len // 16) + 2)
+                self.fill = (self.cycle, self.cycle + load_cycles(load.job) + 2)
 
     def give(self, world, beat):
         world.model.input_beats([beat])
@@ -356,15 +371,28 @@ class PeriphBench(Bench):
     # model bookkeeping
 
     def each(self, action):
-        self.recent.clear()
+        # a beat still unread in the input buffer was read after the action, so the readings
+        # kept from before it take the action as well
+        for taken in self.recent:
+            for world in taken.worlds:
+                action(world.model)
         return [action(world.model) for world in self.worlds]
 
-    def keep(self, survivors):
-        unique = {}
-        for world in survivors:
-            unique.setdefault(world.signature(), world)
-        self.worlds = list(unique.values())
-        self.recent.clear()
+    def keep(self, survivors, explain=None):
+        self.worlds = unique_worlds(survivors)
+        if explain is None:
+            return
+
+        # the readings from before a recent beat must explain the same record or packet, and
+        # a beat before one whose readings cannot is no longer needed
+        kept = deque(maxlen=ABORT_HISTORY_BEATS)
+        for taken in self.recent:
+            taken.worlds = unique_worlds([world for world in taken.worlds if explain(world)])
+            if taken.worlds:
+                kept.append(taken)
+            else:
+                kept.clear()
+        self.recent = kept
 
     def land(self, world, tag, ahead):
         # the loaded jobs ahead may already have ended in the block without the ports showing it
@@ -395,18 +423,21 @@ class PeriphBench(Bench):
         if newest.cycle == written - 1:
             return [1]
         filling = self.fill is not None and self.fill[0] < newest.cycle and written <= self.fill[1]
-        if newest.beat.tuser or newest.may_hold or filling:
+        unread = newest.beat.tuser and all(world.model.backlog and world.model.backlog[-1] is newest.beat for world in self.worlds)
+        if written <= newest.hold_until or filling or unread:
             return [0, 1]
         return [0]
 
     def branch_abort(self, tag, written, ready):
+        self.abort_writes.append((written, tag))
         candidates = []
+        snapshots = {}
         for held in self.buffered_options(written, ready):
             later = [taken for taken in self.recent if taken.cycle >= written]
             count = held + len(later)
             replay = list(self.recent)[len(self.recent) - count :] if count else []
             if count > len(self.recent):
-                # beats the history has dropped since a model change must still be unread
+                # beats the history has dropped must still be unread in the model as well
                 assert all(len(world.model.backlog) >= count for world in self.worlds), (
                     f"abort at cycle {written} finds {held} beats in the input buffer that the model has already taken"
                 )
@@ -417,15 +448,21 @@ class PeriphBench(Bench):
             for world in bases:
                 for ahead in range(3):
                     candidate = world.fork(f"{held} beats in the buffer, {ahead} jobs ended")
-                    self.land_at(candidate, tag, ahead, written, [taken for taken in replay])
+                    self.land_at(candidate, tag, ahead, written, replay, snapshots)
                     candidates.append(candidate)
-        self.keep(candidates)
-        self.open_abort = (tag, written)
-        self.abort_writes.append((written, tag))
-        if not any(world.effect for world in self.worlds):
-            self.open_abort = None
 
-    def land_at(self, world, tag, ahead, written, replay):
+        # an abort without effect in every reading leaves the readings as they were
+        if not any(world.effect for world in candidates):
+            return
+        self.keep(candidates)
+        self.recent = deque(
+            (taken for taken in self.recent if id(taken) in snapshots), maxlen=ABORT_HISTORY_BEATS
+        )
+        for taken in self.recent:
+            taken.worlds = unique_worlds(snapshots[id(taken)])
+        self.open_abort = (tag, written)
+
+    def land_at(self, world, tag, ahead, written, replay, snapshots):
         # a first beat at the head ends a started packet one cycle before the write and
         # marks an awaited packet as lost two cycles before it
         model = world.model
@@ -440,6 +477,7 @@ class PeriphBench(Bench):
                 replay = replay[1:]
         self.land(world, tag, ahead)
         for taken in replay:
+            snapshots.setdefault(id(taken), []).append(world.fork())
             self.give(world, taken.beat)
 
     def expire(self):
@@ -489,44 +527,59 @@ class PeriphBench(Bench):
             self.received.popleft()
 
             survivors = []
-            problems = None
+            problems = []
             for world in self.worlds:
-                packets = world.model.expected_packets
-                while world.packet_cursor < len(packets) and not packets[world.packet_cursor]:
-                    world.packet_cursor += 1
-                if world.packet_cursor >= len(packets):
-                    problems = problems or [f"unexpected output packet of {len(beats)} beats with TID {tag}"]
-                    continue
-                expected = packets[world.packet_cursor]
-                world.packet_cursor += 1
-                found = compare_beats(expected, beats)
-                if found:
-                    problems = problems or [f"packet with TID {tag} (expected TID {expected[0].tid}): "] + found
-                    continue
-                survivors.append(world)
+                if self.explain_packet(world, beats, problems):
+                    survivors.append(world)
             if not survivors:
                 self._fail(problems[0] + "; ".join(problems[1:]))
-            self.keep(survivors)
+            self.keep(survivors, lambda world: self.explain_packet(world, beats, [], early=True))
             self.packets_matched += 1
+
+    def explain_packet(self, world, beats, problems, early=False):
+        tag = beats[0].tid
+        if early:
+            if world.decode_abort == tag:
+                self.resolve(world, tag, None)
+            if not self.run_for_packet(world):
+                return False
+        packets = world.model.expected_packets
+        while world.packet_cursor < len(packets) and not packets[world.packet_cursor]:
+            world.packet_cursor += 1
+        if world.packet_cursor >= len(packets):
+            problems[:] = problems or [f"unexpected output packet of {len(beats)} beats with TID {tag}"]
+            return False
+        expected = packets[world.packet_cursor]
+        world.packet_cursor += 1
+        found = compare_beats(expected, beats)
+        if found:
+            problems[:] = problems or [f"packet with TID {tag} (expected TID {expected[0].tid}): "] + found
+            return False
+        return True
+
+    def explain_record(self, world, cpl0, cpl1):
+        tag = cpl0 & 0xFF
+        aborted = (cpl0 >> 8) & 0x7 == ABORTED
+        self.resolve(world, tag, (cpl0 >> 12) & 0x1F if aborted else None)
+        if not self.run_for_record(world, tag):
+            return None
+        completion = world.model.claim(tag)
+        return None if completion is None else completion.words
 
     def check_record(self, cpl0, cpl1):
         tag = cpl0 & 0xFF
-        result = (cpl0 >> 8) & 0x7
         survivors = []
         expected = None
         readings = {}
         for world in self.worlds:
-            self.resolve(world, tag, (cpl0 >> 12) & 0x1F if result == ABORTED else None)
-            if not self.run_for_record(world, tag):
+            words = self.explain_record(world, cpl0, cpl1)
+            if words is None:
                 continue
-            completion = world.model.claim(tag)
-            if completion is None:
-                continue
-            if completion.words == (cpl0, cpl1):
+            if words == (cpl0, cpl1):
                 survivors.append(world)
             elif expected is None:
-                expected = completion.words
-            readings.setdefault(completion.words, world.label)
+                expected = words
+            readings.setdefault(words, world.label)
         if not survivors and len(readings) > 1:
             self.log.error(
                 "readings of the model for tag %d: %s",
@@ -540,7 +593,7 @@ class PeriphBench(Bench):
             self._fail(f"unexpected status record {describe_status(cpl0, cpl1)}")
         if not survivors:
             self._fail(f"status of {name}: expected {describe_status(*expected)}, seen {describe_status(cpl0, cpl1)}")
-        self.keep(survivors)
+        self.keep(survivors, lambda world: self.explain_record(world, cpl0, cpl1) == (cpl0, cpl1))
         if self.open_abort is not None and self.open_abort[0] == tag:
             self.landings.append(sorted({world.label for world in self.worlds}))
             self.log.info("abort of tag %d explained by: %s", tag, "; ".join(self.landings[-1]))
