@@ -279,8 +279,9 @@ class PeriphBench(Bench):
     def accept(self, beat):
         # a first beat may also wait while the job taken for it begins to load
         loads = [world.model.loading for world in self.worlds]
-        holds = [load_cycles(load.job) for load in loads if load is not None and load.has_buffer and writer_may_hold(load.job)]
-        hold_until = self.cycle + max(holds + [BEGIN_LOAD_CYCLES if beat.tuser else 0]) + 2
+        holds = [BEGIN_LOAD_CYCLES if beat.tuser else 0]
+        holds += [load_cycles(load.job) for load in loads if load and load.has_buffer and writer_may_hold(load.job)]
+        hold_until = self.cycle + max(holds) + 2
         taken = Taken(self.cycle, [world.fork() for world in self.worlds], beat, hold_until)
         self.recent.append(taken)
         self.taken_log.append(taken)
@@ -423,7 +424,9 @@ class PeriphBench(Bench):
         if newest.cycle == written - 1:
             return [1]
         filling = self.fill is not None and self.fill[0] < newest.cycle and written <= self.fill[1]
-        unread = newest.beat.tuser and all(world.model.backlog and world.model.backlog[-1] is newest.beat for world in self.worlds)
+        unread = newest.beat.tuser and all(
+            world.model.backlog and world.model.backlog[-1] is newest.beat for world in self.worlds
+        )
         if written <= newest.hold_until or filling or unread:
             return [0, 1]
         return [0]
@@ -481,7 +484,7 @@ class PeriphBench(Bench):
             self.give(world, taken.beat)
 
     def expire(self):
-        # every abort is placed exactly at its write, so only a record can settle it
+        # an abort is settled at its write when no reading finds its job, and otherwise by its record
         if self.open_abort is not None and not any(world.effect for world in self.worlds):
             self.open_abort = None
 
@@ -533,12 +536,12 @@ class PeriphBench(Bench):
                     survivors.append(world)
             if not survivors:
                 self._fail(problems[0] + "; ".join(problems[1:]))
-            self.keep(survivors, lambda world: self.explain_packet(world, beats, [], early=True))
+            self.keep(survivors, lambda world: self.explain_packet(world, beats, [], catch_up=True))
             self.packets_matched += 1
 
-    def explain_packet(self, world, beats, problems, early=False):
+    def explain_packet(self, world, beats, problems, catch_up=False):
         tag = beats[0].tid
-        if early:
+        if catch_up:
             if world.decode_abort == tag:
                 self.resolve(world, tag, None)
             if not self.run_for_packet(world):

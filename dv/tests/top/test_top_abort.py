@@ -27,8 +27,9 @@ BETWEEN_RECORD = 4
 NEXT_JOB_READ = 25
 WAITING_JOB_READ = 2
 
-# an abort during the fill of a packet that ended early reports a part of the fill and
-# length_error 1, against the whole fill that the model counts
+# known fault: an abort during the fill of a packet that ended early (short, cut or lost)
+# reports length_error 1 with only part of the fill counted as erased, so the cases that
+# meet it are expected to fail until the fault is fixed
 FILL_FAULT = True
 
 # fewer random rounds on the slower builds with more engines, enough for every kind of
@@ -291,7 +292,8 @@ async def abort_loading_table(dut):
 
     # the record enters in t+3, so a TBL_OPEN whose access begins in t+2 is refused, one
     # that begins in t+4 is accepted, and STATUS counts the record from t+4
-    for steps, begins in (([opening, (Reg.STATUS,)], 2), ([None, None, opening], 4), ([(Reg.STATUS,)] * 3, None)):
+    cases = [([opening, (Reg.STATUS,)], 2), ([None, None, opening], 4), ([(Reg.STATUS,)] * 3, None)]
+    for steps, begins in cases:
         job = long_job(tb)
         await tb.push(job)
         stream = tb.block_of(job, 1.0)
@@ -356,8 +358,10 @@ async def abort_loaded(dut):
 
     # the freed buffer lets the waiting job read its held beat in t+2
     await watch.check_record_at(written, LOADING_RECORD, "loaded abort")
-    assert watch.low(written - 2, written + WAITING_JOB_READ) == list(range(written - 2, written + WAITING_JOB_READ + 1))
-    assert watch.ready[written + WAITING_JOB_READ + 1], "ready still low in the cycle after the waiting job's first read"
+    read = written + WAITING_JOB_READ
+    assert watch.low(written - 2, read + 1) == list(range(written - 2, read + 1)), (
+        f"ready low in cycles {[cycle - written for cycle in watch.low(written - 2, read + 1)]} of the ABORT write"
+    )
     record = await tb.wait_record(loaded.tag, cycles=2000)
     assert record.result == ABORTED and record.halves == 0 and record.saturated > 0
     assert tb.record_of(decoding.tag) is None, "the abort did not complete ahead of the decoding job"
