@@ -375,14 +375,38 @@ async def abort_loaded(dut):
 
 
 async def measure_halves(tb):
-    # one undisturbed long job gives the length of a half, in cycles
+    # one undisturbed long job gives the length of a half, in cycles from its last beat
     reference = long_job(tb)
-    await tb.submit_job(reference, 1.0)
-    await tb.wait_input()
-    start = tb.cycle
+    stream = tb.block_of(reference, 1.0)
+    await tb.push(reference)
+    tb.send(stream)
+    start = await wait_taken(tb, stream[-1], cycles=20000)
     record = await tb.wait_record(reference.tag, cycles=tb.budget([reference]))
     assert record.result == CAP and record.halves == 31
     return (tb.cycle - start) / 31
+
+
+async def decode_behind(tb, victim):
+    # a loaded job and one that waits for a channel buffer with two beats held
+    jobs = [victim, short_job(tb), short_job(tb)]
+    streams = [tb.block_of(item, ebn0_of(item)) for item in jobs]
+    for item in jobs:
+        await tb.push(item)
+    for stream in streams:
+        tb.send(stream)
+    start = await wait_taken(tb, streams[0][-1], cycles=20000)
+    await tb.wait_state(jobs[2].tag, {"waiting"})
+    await wait_taken(tb, streams[2][1])
+    return jobs, start
+
+
+async def check_waiting_read(tb, watch, written, read):
+    # the waiting job reads its held first beat, so ready rises in the cycle after
+    await ClockCycles(tb.dut.clk_i, read + 4)
+    low = watch.low(written - 2, written + read + 1)
+    assert low == list(range(written - 2, written + read + 1)), (
+        f"ready low in cycles {[cycle - written for cycle in low]} of the ABORT write, expected up to t+{read}"
+    )
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -391,21 +415,23 @@ async def abort_decoding(dut):
     half = await measure_halves(tb)
     tb.log.info("a half of K=%d takes about %.0f cycles", LONG, half)
 
-    # aimed at the middle of the first half, of a D1 (half 4) and of a D2 (half 7)
+    # aimed at the middle of the first half, of a D1 (half 4) and of a D2 (half 7). The job
+    # waiting for a buffer begins to load in t+7 and reads its first beat in t+8.
     for target in (0.5, 4.5, 7.5):
-        victim, follower = long_job(tb, soft_en=True), short_job(tb)
-        await submit_all(tb, [victim, follower])
-        await tb.wait_input()
-        await ClockCycles(tb.dut.clk_i, int(target * half))
+        jobs, start = await decode_behind(tb, long_job(tb, soft_en=True))
+        victim = jobs[0]
+        await ClockCycles(dut.clk_i, start + int(target * half) - tb.cycle)
         watch = Watch(tb)
         await tb.abort(victim.tag, decoding=True)
         written = tb.abort_writes[-1][0]
         await watch.check_record_at(written, CUT_RECORD, f"abort {target} halves into a decode")
+        await check_waiting_read(tb, watch, written, CUT_RECORD)
         record = await tb.wait_record(victim.tag, cycles=2000)
         assert fields_of(record)[:2] == (ABORTED, int(target)), (
             f"abort {target:.1f} halves into a 31-half job reported {record}"
         )
-        await tb.wait_record(follower.tag, cycles=tb.budget([follower]))
+        for item in jobs[1:]:
+            await tb.wait_record(item.tag, cycles=tb.budget(jobs[1:]))
     await clean_jobs(tb)
     await tb.finish()
 
@@ -419,16 +445,16 @@ async def abort_between_halves(dut):
     for item in held:
         await tb.wait_record(item.tag)
 
-    # both output buffer halves hold a packet, so the job waits before its third half
-    victim = long_job(tb, soft_en=True)
-    await tb.submit_job(victim, 1.0)
-    await tb.wait_input()
+    # both output buffer halves hold a packet, so the job waits before its third half. The
+    # job waiting for a buffer begins to load in t+3 and reads its first beat in t+4.
+    jobs, _ = await decode_behind(tb, long_job(tb, soft_en=True))
     await ClockCycles(dut.clk_i, 6000)
     watch = Watch(tb)
-    await tb.abort(victim.tag, decoding=True)
+    await tb.abort(jobs[0].tag, decoding=True)
     written = tb.abort_writes[-1][0]
     await watch.check_record_at(written, BETWEEN_RECORD, "abort between halves")
-    record = await tb.wait_record(victim.tag, cycles=2000)
+    await check_waiting_read(tb, watch, written, BETWEEN_RECORD)
+    record = await tb.wait_record(jobs[0].tag, cycles=2000)
     assert fields_of(record)[:2] == (ABORTED, 2), f"abort while waiting for the output buffer reported {record}"
     tb.sink_stalled = False
     await clean_jobs(tb)
