@@ -644,8 +644,8 @@ async def abort_without_effect(dut):
     # unknown tags, and a job already taken with a configuration error
     for tag in (0x00, 0xFE, 0x1FE, jobs[-1].tag + 40):
         assert await tb.abort(tag) == {None}
-    # the specification gives no cycle for the take after the packet ahead ends, so the
-    # abort waits for the channel buffer load that comes first
+    # the block takes the job only after the channel buffer load of the packet ahead, which
+    # the model does not time, so the abort waits until the job is surely taken
     await tb.wait_state(failed.tag, {"failed", None})
     await ClockCycles(dut.clk_i, 100)
     await tb.abort(failed.tag)
