@@ -175,6 +175,17 @@ async def abort_then(tb, tag, steps):
     return written.done, results
 
 
+async def abort_then_now(tb, tag, steps):
+    # as abort_then, while the record of an earlier abort still waits for room
+    results = []
+    async with tb.apb_lock:
+        written = await tb.access(Reg.ABORT, tag)
+        for step in steps:
+            results.append(await tb.access(*step))
+    tb.branch_abort(tag & 0xFF, written.done, written.tready)
+    return written.done, results
+
+
 def counts(tb, job, beats):
     values = np.concatenate([unpack_lanes(item.tdata) for item in beats])[: llr_count(job)]
     _, saturated, erased = condition(values, job.rescale, tb.params.llr_width)
@@ -458,6 +469,43 @@ async def abort_between_halves(dut):
     assert fields_of(record)[:2] == (ABORTED, 2), f"abort while waiting for the output buffer reported {record}"
     tb.sink_stalled = False
     await clean_jobs(tb)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_queue_full(dut):
+    tb = await PeriphBench.create(dut, "abort_queue_full", auto_pop=False)
+    await tb.load_random(0, SHORT)
+    fillers = [short_job(tb, ext_scale=0) for _ in range(16)]
+    for item in fillers:
+        await tb.push(item)
+    for _ in range(200):
+        if records_in(await tb.read(Reg.STATUS)) == 16:
+            break
+    else:
+        raise AssertionError("sixteen jobs with a configuration error did not fill the completion queue")
+
+    # the loading job's record waits for room, and the queued job's record goes ahead of it
+    loading, queued = short_job(tb), short_job(tb)
+    await tb.push(loading)
+    await tb.push(queued)
+    await ClockCycles(dut.clk_i, 40)
+    await abort_then(tb, loading.tag, [])
+    written, (status,) = await abort_then_now(tb, queued.tag, [(Reg.STATUS,)])
+    await ClockCycles(dut.clk_i, 20)
+    assert status.data & 0x1F == 1 and records_in(status.data) == 16, (
+        f"STATUS {status.data:#x} in t+{status.done - written} with both records waiting"
+    )
+    order = [(await tb.pop_record()).tag for _ in range(18)]
+    expected = [item.tag for item in fillers] + [queued.tag, loading.tag]
+    assert order == expected, f"records in the order of tags {order}, expected {expected}"
+    await tb.release(queued.tag)
+    await tb.release(loading.tag)
+    for item in fillers:
+        await tb.release(item.tag)
+    await clean_jobs(tb)
+    await tb.settle()
+    await tb.pop_all()
     await tb.finish()
 
 
