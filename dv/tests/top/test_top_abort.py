@@ -302,8 +302,16 @@ async def abort_loading_table(dut):
     opening = (Reg.TBL_OPEN, 1 | LONG << 16)
 
     # the record enters in t+3, so a TBL_OPEN whose access begins in t+2 is refused, one
-    # that begins in t+4 is accepted, and STATUS counts the record from t+4
-    cases = [([opening, (Reg.STATUS,)], 2), ([None, None, opening], 4), ([(Reg.STATUS,)] * 3, None)]
+    # that begins in t+4 is accepted, and STATUS, CPL0 and the table lock show the record
+    # to reads that complete from t+4
+    status, first, locks = (Reg.STATUS,), (Reg.CPL0,), (Reg.TBL_STATUS,)
+    cases = [
+        ([opening, status], 2),
+        ([None, None, opening], 4),
+        ([status, first], None),
+        ([first, locks], None),
+        ([locks, status], None),
+    ]
     for steps, begins in cases:
         job = long_job(tb)
         await tb.push(job)
@@ -315,11 +323,16 @@ async def abort_loading_table(dut):
         entered = written + LOADING_RECORD
         opened = None
         for result, step in zip(results, [step for step in steps if step is not None]):
+            shown = result.done > entered
+            when = f"in t+{result.done - written}"
             if step[0] == Reg.TBL_OPEN:
                 opened = result
+            elif step[0] == Reg.STATUS:
+                assert records_in(result.data) == int(shown), f"STATUS {result.data:#x} {when}"
+            elif step[0] == Reg.CPL0:
+                assert result.data == (job.tag | ABORTED << 8 if shown else 0), f"CPL0 {result.data:#x} {when}"
             else:
-                shown = records_in(result.data)
-                assert shown == int(result.done > entered), f"STATUS shows {shown} records in t+{result.done - written}"
+                assert bool(result.data & 1 << 5) != shown, f"TBL_STATUS {result.data:#x} {when}"
         if opened is not None:
             if opened.start != written + begins:
                 raise Aim(f"TBL_OPEN access began in t+{opened.start - written}, aimed at t+{begins}")
