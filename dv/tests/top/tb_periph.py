@@ -698,6 +698,7 @@ class PeriphBench(Bench):
             assert states <= {"loaded", None}, f"tag {tag} is {states} in the model, not loaded or ended"
         async with self.apb_lock:
             written = await self.access(Reg.ABORT, tag)
+        assert not written.error, f"write of tag {tag} to ABORT completed with PSLVERR"
         self.abort_access = written
         self.branch_abort(tag & 0xFF, written.done, written.tready)
         return states
