@@ -27,11 +27,6 @@ BETWEEN_RECORD = 4
 NEXT_JOB_READ = 25
 WAITING_JOB_READ = 2
 
-# known fault: an abort during the fill of a packet that ended early (short, cut or lost)
-# reports length_error 1 with only part of the fill counted as erased, so the cases that
-# meet it are expected to fail until the fault is fixed
-FILL_FAULT = True
-
 # fewer random rounds on the slower builds with more engines, enough for every kind of
 # abort that the test requires on seed 1
 RANDOM_ROUNDS = 24 if build_params().num_engines == 1 else 16
@@ -589,7 +584,7 @@ async def abort_before_cut(dut):
     await cut_case(dut, "abort_before_cut", 1)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=FILL_FAULT)
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def abort_after_cut(dut):
     await cut_case(dut, "abort_after_cut", 2)
 
@@ -599,12 +594,12 @@ async def abort_before_loss(dut):
     await lost_case(dut, "abort_before_loss", 2)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=FILL_FAULT)
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def abort_after_loss(dut):
     await lost_case(dut, "abort_after_loss", 3)
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us", expect_fail=FILL_FAULT)
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def abort_during_fill(dut):
     tb = await bench(dut, "abort_during_fill")
     victim = short_job(tb)
