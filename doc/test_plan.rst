@@ -112,12 +112,17 @@ end early, run long or be interleaved with stray beats. Status records are
 matched to the model by tag, because an abort completes a job ahead of the jobs
 pushed before it. The model takes each beat when the block accepts it and
 holds at most two loaded jobs, as the two channel buffers do, so a test sends
-beats and aborts whenever it likes. The ports do not show the cycle in which an
-abort takes effect, so the testbench keeps every reading of the model that the
-ports have not ruled out (the abort landing up to three beats or 24 cycles
-before or after the write to ABORT, with up to two earlier jobs already ended)
-and drops a reading once a record, a packet or a STRAY_COUNT read contradicts
-it. A job aborted while decoding is completed in the model with the number of
+beats and aborts whenever it likes. The interface specification gives the
+abort's timing against the cycle t in which PREADY is high for the write to
+ABORT, so the testbench splits the beats at t. Where the ports leave a choice
+(whether a loaded job had started decoding, which jobs ahead had ended, whether
+an older beat was still in the input buffer), the testbench keeps every reading
+that the specification allows and drops a reading once a record, a packet or a
+STRAY_COUNT read contradicts it. Directed cases in ``abort`` check the cycle of
+each rule (the record, ``irq_o``, STATUS, CPL0, the table lock, TBL_OPEN and
+PUSH around the record, TREADY and the next job's first beat), and
+``abort_fill`` checks the erased count of an abort during the fill of a packet
+that ended early. A job aborted while decoding is completed in the model with the number of
 halves its record reports, and the model checks that this number is below the
 halves the job would have run. Every test also checks STRAY_COUNT and
 the STRAY cause against the model. Each cocotb test has a watchdog on simulated
