@@ -64,6 +64,7 @@ def main():
         sources=[netlist, *cell_models(), *macros],
         hdl_toplevel="atd_top",
         build_dir=build_dir,
+        includes=[REPO / "rtl" / "include"],
         defines={"ATD_MACRO_RANDOM_INIT": 1},
         timescale=("1ns", "1ps"),
         always=True,
