@@ -22,6 +22,7 @@ module atd_fv_xmem_wr_net
   localparam int unsigned AgeWidth = $clog2(CommitBound + 2);
   localparam int unsigned WaitWidth = $clog2(AcceptBound + 2);
   localparam int unsigned FlightWidth = $clog2(P * P * ReqDepth + 2 * P + 1) + 1;
+  localparam int unsigned EngineSelWidth = P > 1 ? $clog2(P) : 1;
 
   typedef logic [AddrWidth-1:0] bank_addr_t;
 
@@ -83,6 +84,7 @@ module atd_fv_xmem_wr_net
   logic [P-1:0] accept_marked;
   logic [P-1:0] commit_marked;
   logic held_q;
+  logic [EngineSelWidth-1:0] held_engine_q;
   ext_word_t held_data_q;
   bank_t held_bank_q;
   bank_addr_t held_offset_q;
@@ -106,6 +108,7 @@ module atd_fv_xmem_wr_net
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= 1'b0;
+      held_engine_q <= '0;
       held_data_q <= '0;
       held_bank_q <= '0;
       held_offset_q <= '0;
@@ -117,6 +120,7 @@ module atd_fv_xmem_wr_net
       age_q  <= AgeWidth'(1);
       for (int unsigned e = 0; e < P; e++) begin
         if (accept_marked[e]) begin
+          held_engine_q <= EngineSelWidth'(e);
           held_bank_q   <= req_bank_i[e];
           held_offset_q <= req_offset_i[e][AddrWidth-1:0];
           held_data_q   <= req_data_i[e];
@@ -192,6 +196,45 @@ module atd_fv_xmem_wr_net
     end
   end
 
+`ifdef FV_ORDER
+  // later writes of the marked write's stream
+  // Bit 1 of the word marks the writes that its engine sends to its bank after it. Only the
+  // first marked write after reset or abort is followed, because marks of an earlier stream
+  // could still be queued when a second one is accepted.
+  logic [P-1:0] accept_later;
+  logic [P-1:0] commit_later;
+  logic followed_q;
+
+  for (genvar e = 0; e < P; e++) begin : gen_later
+    assign accept_later[e] = accept[e] && req_data_i[e][1];
+    assign commit_later[e] = bank_en[e] && bank_data[e][1];
+
+    always_comb begin
+      if (rst_ni && accept_later[e]) begin
+        assume (held_q);
+        assume (held_engine_q == EngineSelWidth'(e));
+        assume (req_bank_i[e] == held_bank_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      followed_q <= 1'b0;
+    end else if (abort_i) begin
+      followed_q <= 1'b0;
+    end else if (accept_marked != '0) begin
+      followed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && followed_q) begin
+      assume (accept_marked == '0);
+    end
+  end
+`endif
+
 `ifdef FV_INDUCTION
   // strengthening for k-induction, read from inside the network
   localparam int unsigned PtrWidth = ReqDepth > 1 ? $clog2(ReqDepth) : 1;
@@ -210,6 +253,59 @@ module atd_fv_xmem_wr_net
   logic [P-1:0] cmt_marked;
   int unsigned queued_total;
 
+  // place of the marked write, followed alongside the network
+  typedef enum logic [1:0] {
+    PlaceHold,
+    PlaceQueue,
+    PlaceCommit
+  } place_e;
+
+  logic [EngineSelWidth-1:0] held_queue;
+  place_e place_q;
+  logic [SlotWidth-1:0] place_ahead_q;
+
+  assign held_queue = EngineSelWidth'(held_bank_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_q <= PlaceHold;
+      place_ahead_q <= '0;
+    end else if (accept_marked != '0) begin
+      place_q <= PlaceHold;
+      for (int unsigned e = 0; e < P; e++) begin
+        if (accept_marked[e] && u_dut.voq_push[e] != '0) begin
+          place_q <= PlaceQueue;
+          place_ahead_q <= u_dut.voq_count[e][EngineSelWidth'(req_bank_i[e])] -
+              SlotWidth'(u_dut.voq_pop[e][EngineSelWidth'(req_bank_i[e])]);
+        end
+      end
+    end else begin
+      case (place_q)
+        PlaceHold: begin
+          if (u_dut.voq_push[held_engine_q][held_queue]) begin
+            place_q <= PlaceQueue;
+            place_ahead_q <= u_dut.voq_count[held_engine_q][held_queue] -
+                SlotWidth'(u_dut.voq_pop[held_engine_q][held_queue]);
+          end
+        end
+        PlaceQueue: begin
+          if (u_dut.voq_pop[held_engine_q][held_queue]) begin
+            place_q <= place_ahead_q == '0 ? PlaceCommit : PlaceQueue;
+            place_ahead_q <= place_ahead_q - 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && held_q) begin
+      assert (32'(held_bank_q) < P);
+      assert (place_q != 2'd3);
+    end
+  end
+
   for (genvar b = 0; b < P; b++) begin : gen_bank_inv
     logic [P-1:0] prio;
     logic [RankWidth-1:0] ptr;
@@ -223,12 +319,22 @@ module atd_fv_xmem_wr_net
         assert (P'(prio + (prio & (~prio + 1'b1))) == '0);
         if (cmt_marked[b]) begin
           assert (held_q && held_bank_q == bank_t'(b));
+          assert (place_q == PlaceCommit);
           assert (u_dut.cmt_addr_q[b] == held_offset_q);
           assert (u_dut.cmt_data_q[b] == held_data_q);
 `ifdef FV_BOUND
           assert (32'(age_q) <= CommitBound);
 `endif
         end
+        if (held_q && place_q == PlaceCommit && held_bank_q == bank_t'(b)) begin
+          assert (cmt_marked[b]);
+        end
+`ifdef FV_ORDER
+        if (u_dut.cmt_valid_q[b] && u_dut.cmt_data_q[b][1]) begin
+          assert (followed_q && held_bank_q == bank_t'(b));
+          assert (!held_q);
+        end
+`endif
       end
     end
 
@@ -263,6 +369,10 @@ module atd_fv_xmem_wr_net
           end
 `endif
           assert (32'(count) <= ReqDepth);
+          if (held_q && place_q == PlaceQueue && held_engine_q == EngineSelWidth'(e) &&
+              held_bank_q == bank_t'(b)) begin
+            assert (place_ahead_q < count);
+          end
           if (32'(rd_ptr) + 32'(count) < ReqDepth) begin
             assert (32'(wr_ptr) == 32'(rd_ptr) + 32'(count));
           end else begin
@@ -280,8 +390,23 @@ module atd_fv_xmem_wr_net
         assign slot_marked[b][e][s] = ahead < RankWidth'(count) && entry[AddrWidth];
 
         always_comb begin
+          if (rst_ni && held_q && place_q == PlaceQueue && held_engine_q == EngineSelWidth'(e) &&
+              held_bank_q == bank_t'(b) && ahead == RankWidth'(place_ahead_q)) begin
+            assert (slot_marked[b][e][s]);
+          end
+`ifdef FV_ORDER
+          if (rst_ni && ahead < RankWidth'(count) && entry[AddrWidth+1]) begin
+            assert (followed_q && held_engine_q == EngineSelWidth'(e) && held_bank_q == bank_t'(b));
+            if (held_q) begin
+              assert (place_q != PlaceHold);
+              assert (place_q != PlaceQueue || ahead > RankWidth'(place_ahead_q));
+            end
+          end
+`endif
           if (rst_ni && slot_marked[b][e][s]) begin
             assert (held_q && held_bank_q == bank_t'(b));
+            assert (place_q == PlaceQueue && held_engine_q == EngineSelWidth'(e));
+            assert (ahead == RankWidth'(place_ahead_q));
             assert (entry[AddrWidth-1:0] == held_offset_q);
             assert (entry[AddrWidth+ApriWidth:AddrWidth] == held_data_q);
 `ifdef FV_BOUND
@@ -301,8 +426,19 @@ module atd_fv_xmem_wr_net
         if (u_dut.hold_valid_q[e]) begin
           assert (32'(u_dut.hold_bank_q[e]) < P);
         end
+        if (held_q && place_q == PlaceHold && held_engine_q == EngineSelWidth'(e)) begin
+          assert (hold_marked[e]);
+        end
+`ifdef FV_ORDER
+        if (u_dut.hold_valid_q[e] && u_dut.hold_entry_q[e].data[1]) begin
+          assert (followed_q && held_engine_q == EngineSelWidth'(e));
+          assert (u_dut.hold_bank_q[e] == held_bank_q);
+          assert (!(held_q && place_q == PlaceHold));
+        end
+`endif
         if (hold_marked[e]) begin
           assert (held_q && u_dut.hold_bank_q[e] == held_bank_q);
+          assert (place_q == PlaceHold && held_engine_q == EngineSelWidth'(e));
           assert (u_dut.hold_entry_q[e].offset == held_offset_q);
           assert (u_dut.hold_entry_q[e].data == held_data_q);
         end
@@ -310,13 +446,7 @@ module atd_fv_xmem_wr_net
     end
   end
 
-  always_comb begin
-    if (rst_ni) begin
-      assert (32'($countones(hold_marked)) + 32'($countones(slot_marked)) +
-              32'($countones(cmt_marked)) == 32'(held_q));
-    end
-  end
-
+`ifdef FV_COUNT
   always_comb begin
     queued_total = 32'($countones(u_dut.cmt_valid_q)) + 32'($countones(u_dut.hold_valid_q));
     for (int unsigned e = 0; e < P; e++) begin
@@ -329,7 +459,27 @@ module atd_fv_xmem_wr_net
     end
   end
 `endif
+`ifdef FV_ORDER
+  always_comb begin
+    if (rst_ni && held_q) begin
+      assert (followed_q);
+    end
+  end
+`endif
+`endif
 
+`ifdef FV_ORDER
+  // no later write of its stream committed ahead of the marked one
+  always_comb begin
+    if (rst_ni && held_q) begin
+      for (int unsigned b = 0; b < P; b++) begin
+        if (held_bank_q == bank_t'(b)) begin
+          assert (!commit_later[b]);
+        end
+      end
+    end
+  end
+`endif
 `ifdef FV_ONCE
   // marker committed once, to its bank and offset, with its word
   always_comb begin

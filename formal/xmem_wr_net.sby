@@ -1,14 +1,23 @@
 # two: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
-# four: bounded, bmc of depth 6 (k-induction at four engines does not finish in ten minutes)
+# four: bounded, bmc of depth 6
+# order, four_prove: unbounded, k-induction of depth 1 with the strengthening in FV_INDUCTION
 [tasks]
 two
 four
+order
+four_prove
 
 [options]
 two: mode prove
 two: depth 3
 four: mode bmc
 four: depth 6
+order: mode prove
+order: depth 1
+order: timeout 600
+four_prove: mode prove
+four_prove: depth 1
+four_prove: timeout 600
 
 [engines]
 smtbmc yices
@@ -16,6 +25,8 @@ smtbmc yices
 [script]
 two: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_BOUND -D FV_COUNT -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=11 -G AcceptBound=2 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 four: read_slang -D SYNTHESIS -D FV_ONCE -G NumEngines=4 -G BankDepth=4 -G ReqDepth=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
+order: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_ORDER -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
+four_prove: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_ORDER -D FV_BOUND -G NumEngines=4 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=21 -G AcceptBound=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 prep -top atd_fv_xmem_wr_net
 
 [files]
