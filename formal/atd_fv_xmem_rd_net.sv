@@ -235,6 +235,77 @@ module atd_fv_xmem_rd_net
   logic [P-1:0] dat_marked;
   logic [P-1:0] rsp_marked;
 
+  // stage of the marked read, followed alongside the network
+  localparam int unsigned AheadWidth =
+      $clog2((ReqDepth > RspDepthOwn ? ReqDepth : RspDepthOwn) + 1);
+
+  typedef enum logic [2:0] {
+    StageHold,
+    StageQueue,
+    StageAccess,
+    StageData,
+    StageReturn,
+    StageOut
+  } stage_e;
+
+  logic [EngineSelWidth-1:0] held_queue;
+  stage_e stage_q;
+  logic [AheadWidth-1:0] stage_ahead_q;
+
+  assign held_queue = EngineSelWidth'(held_bank_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= StageHold;
+      stage_ahead_q <= '0;
+    end else if (accept_marked != '0) begin
+      stage_q <= StageHold;
+      for (int unsigned e = 0; e < P; e++) begin
+        if (accept_marked[e] && u_dut.voq_push[e] != '0) begin
+          stage_q <= StageQueue;
+          stage_ahead_q <= AheadWidth'(u_dut.voq_count[e][EngineSelWidth'(req_bank_i[e])]) -
+              AheadWidth'(u_dut.voq_pop[e][EngineSelWidth'(req_bank_i[e])]);
+        end
+      end
+    end else begin
+      case (stage_q)
+        StageHold: begin
+          if (u_dut.voq_push[held_engine_q][held_queue]) begin
+            stage_q <= StageQueue;
+            stage_ahead_q <= AheadWidth'(u_dut.voq_count[held_engine_q][held_queue]) -
+                AheadWidth'(u_dut.voq_pop[held_engine_q][held_queue]);
+          end
+        end
+        StageQueue: begin
+          if (u_dut.voq_pop[held_engine_q][held_queue]) begin
+            stage_q <= stage_ahead_q == '0 ? StageAccess : StageQueue;
+            stage_ahead_q <= stage_ahead_q - 1'b1;
+          end
+        end
+        StageAccess: stage_q <= StageData;
+        StageData: begin
+          stage_q <= StageReturn;
+          stage_ahead_q <= AheadWidth'(u_dut.rq_count[held_queue][held_engine_q]) -
+              AheadWidth'(u_dut.rq_pop[held_queue][held_engine_q]);
+        end
+        StageReturn: begin
+          if (u_dut.rq_pop[held_queue][held_engine_q]) begin
+            stage_q <= stage_ahead_q == '0 ? StageOut : StageReturn;
+            stage_ahead_q <= stage_ahead_q - 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && held_q) begin
+      assert (32'(held_bank_q) < P);
+      assert (stage_q <= StageOut);
+    end
+  end
+
   for (genvar b = 0; b < P; b++) begin : gen_bank_inv
     assign acc_marked[b] = u_dut.acc_valid_q[b] && u_dut.acc_tag_q[b][0];
     assign dat_marked[b] = u_dut.dat_valid_q[b] && u_dut.dat_tag_q[b][0];
@@ -244,14 +315,20 @@ module atd_fv_xmem_rd_net
         assert (P'(u_dut.gen_bank[b].u_arb.priority_q +
                    (u_dut.gen_bank[b].u_arb.priority_q &
                     (~u_dut.gen_bank[b].u_arb.priority_q + 1'b1))) == '0);
+        if (held_q && held_bank_q == bank_t'(b)) begin
+          if (stage_q == StageAccess) assert (acc_marked[b]);
+          if (stage_q == StageData) assert (dat_marked[b]);
+        end
         if (acc_marked[b]) begin
           assert (held_q && held_bank_q == bank_t'(b));
+          assert (stage_q == StageAccess);
           assert (u_dut.acc_engine_q[b] == held_engine_q);
           assert (u_dut.acc_addr_q[b] == held_offset_q);
           assert (u_dut.acc_tag_q[b] == held_tag_q);
         end
         if (dat_marked[b]) begin
           assert (held_q && held_bank_q == bank_t'(b));
+          assert (stage_q == StageData);
           assert (u_dut.dat_engine_q[b] == held_engine_q);
           assert (u_dut.dat_tag_q[b] == held_tag_q);
           assert (bank_rdata_q[b] == word_at(held_bank_q, held_offset_q, key_q));
@@ -289,6 +366,10 @@ module atd_fv_xmem_rd_net
       always_comb begin
         if (rst_ni) begin
           assert (32'(voq_count) <= ReqDepth);
+          if (held_q && held_engine_q == EngineSelWidth'(e) && held_bank_q == bank_t'(b)) begin
+            if (stage_q == StageQueue) assert (32'(stage_ahead_q) < 32'(voq_count));
+            if (stage_q == StageReturn) assert (32'(stage_ahead_q) < 32'(rq_count));
+          end
           if (32'(voq_rd_ptr) + 32'(voq_count) < ReqDepth) begin
             assert (32'(voq_wr_ptr) == 32'(voq_rd_ptr) + 32'(voq_count));
           end else begin
@@ -313,9 +394,14 @@ module atd_fv_xmem_rd_net
         assign voq_marked[e][b][s] = ahead < (ReqPtrWidth + 1)'(voq_count) && entry[AddrWidth];
 
         always_comb begin
+          if (rst_ni && held_q && stage_q == StageQueue && held_engine_q == EngineSelWidth'(e) &&
+              held_bank_q == bank_t'(b) && 32'(ahead) == 32'(stage_ahead_q)) begin
+            assert (voq_marked[e][b][s]);
+          end
           if (rst_ni && voq_marked[e][b][s]) begin
             assert (held_q && held_bank_q == bank_t'(b));
             assert (held_engine_q == EngineSelWidth'(e));
+            assert (stage_q == StageQueue && 32'(ahead) == 32'(stage_ahead_q));
             assert (entry[AddrWidth-1:0] == held_offset_q);
             assert (entry[RdTagWidth+AddrWidth-1:AddrWidth] == held_tag_q);
           end
@@ -333,9 +419,14 @@ module atd_fv_xmem_rd_net
           assign rq_marked[b][e][s] = ahead < (RspPtrWidth + 1)'(rq_count) && entry[ApriWidth+1];
 
           always_comb begin
+            if (rst_ni && held_q && stage_q == StageReturn && held_engine_q == EngineSelWidth'(e) &&
+                held_bank_q == bank_t'(b) && 32'(ahead) == 32'(stage_ahead_q)) begin
+              assert (rq_marked[b][e][s]);
+            end
             if (rst_ni && rq_marked[b][e][s]) begin
               assert (held_q && held_bank_q == bank_t'(b));
               assert (held_engine_q == EngineSelWidth'(e));
+              assert (stage_q == StageReturn && 32'(ahead) == 32'(stage_ahead_q));
               assert (entry[RdTagWidth+ApriWidth:ApriWidth+1] == held_tag_q);
               assert (entry[ApriWidth:0] == word_at(held_bank_q, held_offset_q, key_q));
             end
@@ -348,8 +439,6 @@ module atd_fv_xmem_rd_net
   end
 
   for (genvar e = 0; e < P; e++) begin : gen_engine_inv
-    int unsigned queued;
-
     assign hold_marked[e] = u_dut.hold_valid_q[e] && u_dut.hold_entry_q[e].tag[0];
     assign rsp_marked[e] = u_dut.rsp_valid_q[e] && u_dut.rsp_tag_q[e][0];
 
@@ -358,14 +447,34 @@ module atd_fv_xmem_rd_net
         if (u_dut.hold_valid_q[e]) begin
           assert (32'(u_dut.hold_bank_q[e]) < P);
         end
+        if (held_q && held_engine_q == EngineSelWidth'(e)) begin
+          if (stage_q == StageHold) assert (hold_marked[e]);
+          if (stage_q == StageOut) assert (rsp_marked[e]);
+        end
         if (hold_marked[e]) begin
           assert (held_q && held_engine_q == EngineSelWidth'(e));
+          assert (stage_q == StageHold);
           assert (u_dut.hold_bank_q[e] == held_bank_q);
           assert (u_dut.hold_entry_q[e].offset == held_offset_q);
           assert (u_dut.hold_entry_q[e].tag == held_tag_q);
         end
       end
     end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (P'(u_dut.gen_rsp_engine[e].u_arb.priority_q +
+                   (u_dut.gen_rsp_engine[e].u_arb.priority_q &
+                    (~u_dut.gen_rsp_engine[e].u_arb.priority_q + 1'b1))) == '0);
+        if (rsp_marked[e]) begin
+          assert (held_q && held_engine_q == EngineSelWidth'(e));
+          assert (stage_q == StageOut);
+        end
+      end
+    end
+
+`ifdef FV_COUNT
+    int unsigned queued;
 
     always_comb begin
       queued = 32'(u_dut.rsp_valid_q[e]) + 32'(u_dut.hold_valid_q[e]);
@@ -376,22 +485,9 @@ module atd_fv_xmem_rd_net
       end
       if (rst_ni) begin
         assert (queued == 32'(flight_q[e]));
-        assert (P'(u_dut.gen_rsp_engine[e].u_arb.priority_q +
-                   (u_dut.gen_rsp_engine[e].u_arb.priority_q &
-                    (~u_dut.gen_rsp_engine[e].u_arb.priority_q + 1'b1))) == '0);
-        if (rsp_marked[e]) begin
-          assert (held_q && held_engine_q == EngineSelWidth'(e));
-        end
       end
     end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      assert (32'($countones(hold_marked)) + 32'($countones(voq_marked)) +
-              32'($countones(rq_marked)) + 32'($countones(acc_marked))
-              + 32'($countones(dat_marked)) + 32'($countones(rsp_marked)) == 32'(held_q));
-    end
+`endif
   end
 
 `ifdef FV_BOUND
@@ -406,24 +502,6 @@ module atd_fv_xmem_rd_net
   endfunction
 
   tick_t left;
-  tick_t voq_ahead[P][P][ReqDepth];
-  tick_t rq_ahead[P][P][RspDepthOwn];
-
-  for (genvar x = 0; x < P; x++) begin : gen_pointer
-    for (genvar y = 0; y < P; y++) begin : gen_pair
-      for (genvar z = 0; z < ReqDepth; z++) begin : gen_voq_slot
-        assign voq_ahead[x][y][z] = tick_t'(gen_bank_inv[y].gen_voq_inv[x].gen_voq_slot[z].ahead);
-      end
-
-      for (genvar z = 0; z < RspDepthOwn; z++) begin : gen_rq_slot
-        if (z < (x == y ? RspDepthOwn : RspDepth)) begin : gen_used
-          assign rq_ahead[x][y][z] = tick_t'(gen_bank_inv[x].gen_voq_inv[y].gen_rq_slot[z].gen_used.ahead);
-        end else begin : gen_unused
-          assign rq_ahead[x][y][z] = '0;
-        end
-      end
-    end
-  end
 
   always_comb begin
     logic [EngineSelWidth-1:0] bank, engine;
@@ -442,16 +520,14 @@ module atd_fv_xmem_rd_net
     turns_rsp = turns_to(rsp_pointer[engine], tick_t'(bank));
 
     // place of the marked read in its stream
-    place = 0;
-    if (hold_marked != '0) place = in_pipe + queued;
-    if (acc_marked != '0) place = in_rq + in_dat;
-    if (dat_marked != '0) place = in_rq;
-    for (int unsigned s = 0; s < ReqDepth; s++) begin
-      if (voq_marked[engine][bank][s]) place = in_pipe + voq_ahead[engine][bank][s];
-    end
-    for (int unsigned s = 0; s < RspDepthOwn; s++) begin
-      if (rq_marked[bank][engine][s]) place = rq_ahead[bank][engine][s];
-    end
+    case (stage_q)
+      StageHold: place = in_pipe + queued;
+      StageQueue: place = in_pipe + tick_t'(stage_ahead_q);
+      StageAccess: place = in_rq + in_dat;
+      StageData: place = in_rq;
+      StageReturn: place = tick_t'(stage_ahead_q);
+      default: place = 0;
+    endcase
 
     grant = 0;
     for (int unsigned i = 0; i < Places; i++) begin
@@ -478,7 +554,7 @@ module atd_fv_xmem_rd_net
       end
     end
 
-    left = rsp_marked != '0 ? 0 : pop[place] + 1;
+    left = stage_q == StageOut ? 0 : pop[place] + 1;
   end
 
   always_comb begin

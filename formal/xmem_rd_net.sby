@@ -1,6 +1,7 @@
 # safety, bound: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
 # accept, accept4, accept8: unbounded, k-induction of depth 3 with the strengthening in
 # FV_ACCEPT_INDUCTION
+# safety4, bound4: unbounded, k-induction of depth 1 with the strengthening in FV_INDUCTION
 # reach: bmc of depth 16 of the offer bound alone, one below the proved one, expected to fail
 [tasks]
 safety
@@ -8,11 +9,21 @@ bound
 accept
 accept4
 accept8
+safety4
+bound4
 reach
 
 [options]
 ~reach: mode prove
-~reach: depth 3
+safety: depth 3
+bound: depth 3
+accept: depth 3
+accept4: depth 3
+accept8: depth 3
+safety4: depth 1
+safety4: timeout 600
+bound4: depth 1
+bound4: timeout 600
 reach: mode bmc
 reach: depth 16
 reach: expect fail
@@ -26,6 +37,8 @@ bound: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_BOUND -G NumEngines=2 -G Ba
 accept: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=2 -G BankDepth=4 -G AcceptBound=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 accept4: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=4 -G BankDepth=4 -G AcceptBound=8 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 accept8: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=8 -G BankDepth=4 -G AcceptBound=16 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+safety4: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_FLUSH -G NumEngines=4 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+bound4: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_BOUND -G NumEngines=4 -G BankDepth=4 -G ReadBound=39 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 reach: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=2 -G BankDepth=4 -G AcceptBound=3 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 prep -top atd_fv_xmem_rd_net
 
