@@ -13,10 +13,16 @@ checks of the RTL are left out of the proofs and run in simulation instead.
 ``make formal`` runs every ``formal/*.sby`` from the repository root, with one
 work folder per task in ``build/formal/``. It fails when a task fails, ends
 undecided or cannot run, or when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run takes about
-2 minutes on four cores, of which the read latency bound and the read offer
-bound at eight engines take about 1 minute each. On a loaded machine each of
-these took up to three times as long.
+``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run took
+5.5 minutes here with two tasks at a time (``sby -j 2``, where ``make formal``
+runs four) while other jobs loaded the machine. The two network files took
+5 minutes of it, 3 minutes more than before the four-engine tasks and the
+ordering task were added. The longest tasks are the read latency bound at four
+engines (about 1.5 minutes alone, 3.5 minutes when sharing), the read
+exactly-once task at four engines and the read offer bound at eight engines
+(about 2 minutes each). The write tasks ``order`` and ``four_prove`` and the
+read tasks ``safety4`` and ``bound4`` stop after 10 minutes (the ``timeout``
+option of sby), and a task stopped this way fails.
 
 Method
 ------
@@ -40,16 +46,38 @@ the read network, a grant of the arbiter). A bound of N cycles means a request
 accepted in cycle t has left by cycle t + N.
 
 The network harnesses group their checks under defines (``FV_ONCE``,
-``FV_BOUND``, ``FV_COUNT`` and, in the read harness, ``FV_FLUSH`` and
-``FV_ACCEPT``), so a task can run a subset of them. The
-two-engine network proofs use k-induction of depth 3. Their harnesses add
-strengthening invariants under ``FV_INDUCTION`` and read the state of the
-network through hierarchical references. The invariants cover the FIFO pointers
-and counts, the form of the arbiter priority masks, where the marked entry can
-be (hold register, queue slot, pipeline stage) and a rank that bounds its
-remaining wait. They are proved along with the properties, so the results do
-not depend on them being assumed. The FIFO, arbiter and descriptor queue are
-small enough for ``abc pdr``, which needs no invariants.
+``FV_BOUND``, ``FV_COUNT``, in the write harness ``FV_ORDER`` and, in the read
+harness, ``FV_FLUSH`` and ``FV_ACCEPT``), so a task can run a subset of them.
+The network proofs use k-induction, of depth 3 at two engines and of depth 1
+at four. Their harnesses add strengthening invariants under ``FV_INDUCTION``
+and read the state of the network through hierarchical references. The
+invariants cover the FIFO pointers and counts, the form of the arbiter priority
+masks, the place of the marked entry and a rank that bounds its remaining wait.
+They are proved along with the properties, so the results do not depend on them
+being assumed. The FIFO, arbiter and descriptor queue are small enough for
+``abc pdr``, which needs no invariants.
+
+The harness follows the place of the marked entry itself, as the simulation
+twins do: the hold register, a queue with the number of entries ahead of it, or
+a pipeline stage (commit, access, data, response queue, response register). The
+invariants tie this place to the network in both directions. The register or
+queue slot at the place holds the marked entry with its fields, and a marked
+entry found in any register or valid slot sits at the place. Each of these
+invariants speaks of one register, queue or slot, which keeps the induction
+step small. An earlier form counted the marked entries over the whole network
+instead, and at four engines yices did not finish the induction step of that
+count in ten minutes. The count of requests in flight under ``FV_COUNT`` is
+still a sum over every queue, and it is proved at two engines only (see the
+limits).
+
+The ordering check of the write harness covers one stream, the writes of one
+engine to one bank. Bit 1 of the word marks the writes that the engine of the
+marked write sends to its bank after it, and no write so marked may be
+committed while the marked write is in flight. Only the first marked write
+after reset or an abort is followed, because later writes of an earlier stream
+could still be queued when a second one is accepted. The solver picks the
+marked write, so every pair of writes of a stream is covered with the earlier
+one marked.
 
 The rank of a marked write is the number of grants its bank can make before
 reaching it. The rank of a marked read is worked out from the stream it belongs
@@ -82,6 +110,10 @@ Unit                Assumption
 write, read network A valid request names a bank below NumEngines and an
                     offset below BankDepth. At most one accepted request is
                     marked while the tracked one is in flight.
+write network       For the ordering check only: bit 1 of the word is set
+                    only on writes that the engine of the marked write sends
+                    to its bank while that write is in flight, and no second
+                    write is marked before the next abort.
 read network        The bank returns, one cycle after its enable, a word that
                     is a function of bank and offset chosen by the solver.
 descriptor queue    A pushed tag differs from the tag of every valid entry,
@@ -98,9 +130,9 @@ Results
 -------
 
 Sizes: the write network runs with NumEngines 2 and 4, BankDepth 4 and ReqDepth
-4. The read network runs with NumEngines 2, BankDepth 4, ReqDepth 4, RspDepth 2
-and RspDepthOwn 4, the depths that ``atd_xmem`` uses, and its offer bound also
-with NumEngines 4 and 8. The FIFO holds 4-bit words.
+4. The read network runs with NumEngines 2 and 4, BankDepth 4, ReqDepth 4,
+RspDepth 2 and RspDepthOwn 4, the depths that ``atd_xmem`` uses, and its offer
+bound also with NumEngines 8. The FIFO holds 4-bit words.
 
 .. list-table::
    :header-rows: 1
@@ -137,8 +169,8 @@ with NumEngines 4 and 8. The FIFO holds 4-bit words.
    * - atd_xmem_wr_net
      - An accepted write is committed exactly once, in one bank, to its bank
        and offset with its word, and ``idle_o`` stays low until then
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - 2, 4 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
      - ``TrackedWriteHeld``, ``TrackedWriteQueued``, ``TrackedWriteAtHead``,
        ``TrackedWriteCommitted``, ``OneCommitPerBank``
    * - atd_xmem_wr_net
@@ -147,14 +179,21 @@ with NumEngines 4 and 8. The FIFO holds 4-bit words.
      - bounded, bmc depth 6, yices
      - as above
    * - atd_xmem_wr_net
-     - An accepted write is committed within 11 cycles
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - No write of an engine to a bank is committed ahead of an earlier write
+       of that engine to that bank
+     - 2, 4 engines
+     - unbounded, k-induction depth 1, yices
+     - ``TrackedWriteQueued``, ``TrackedWriteAtHead``
+   * - atd_xmem_wr_net
+     - An accepted write is committed within 11 cycles (2 engines) and 21
+       cycles (4 engines)
+     - 2, 4 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
      - ``CommitWithinBound``
    * - atd_xmem_wr_net
-     - An offer held on one bank is refused for at most 2 cycles
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - An offer held on one bank is refused for at most P cycles (2 and 4)
+     - 2, 4 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
      - ``HeldOfferAccepted``
    * - atd_xmem_wr_net
      - Commits never exceed accepted writes, and ``idle_o`` means every
@@ -173,15 +212,16 @@ with NumEngines 4 and 8. The FIFO holds 4-bit words.
      - An accepted read is answered exactly once, on its own engine, with its
        tag and the word at its bank and offset, and ``idle_o`` stays low until
        then
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - 2, 4 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
      - ``TrackedReadHeld``, ``TrackedReadQueued``, ``TrackedReadAtHead``,
        ``TrackedReadAccess``, ``TrackedReadData``, ``TrackedReadReturned``,
        ``TrackedReadAnswered``
    * - atd_xmem_rd_net
-     - An accepted read is answered within 21 cycles
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - An accepted read is answered within 21 cycles (2 engines) and 39 cycles
+       (4 engines)
+     - 2, 4 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
      - ``ReadWithinBound``
    * - atd_xmem_rd_net
      - A response comes only while the engine has a read outstanding, and
@@ -193,8 +233,8 @@ with NumEngines 4 and 8. The FIFO holds 4-bit words.
    * - atd_xmem_rd_net
      - The cycle after ``abort_i`` the network is idle, sends no response and
        reads no bank
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - 2, 4 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
      - ``FlushEmpties``
    * - atd_xmem_rd_net
      - An offer is refused for at most 4 cycles (2P)
@@ -229,11 +269,18 @@ with NumEngines 4 and 8. The FIFO holds 4-bit words.
      - unbounded, abc pdr
      - none
 
-Every property passes, and the bounded task expected to fail fails. Each proof
+Every property passes, and the bounded task expected to fail fails. The
+bounded task of the write network at four engines is kept beside the unbounded
+one, which covers it. Each proof
 was also run against a copy of the RTL with one deliberate fault (FIFO count,
 arbiter pointer, write flush, write entry select, read credit, read tag
 pipeline, response arbiter pointer held still, aborted head taken), and each
-fault made its proof fail or end undecided.
+fault made its proof fail or end undecided. The four-engine write task was run against
+the write entry select fault and a FIFO that hands out its second entry first,
+and the four-engine read tasks against the read credit, read tag pipeline and
+response arbiter faults. Each fault made the tasks end undecided, except that
+the response arbiter fault leaves every read answered once and is caught by the
+latency bound only.
 
 The SVA twins are concurrent assertions with ``ATD_ASSERT`` in the unit itself
 and run in every Verilator simulation that contains the unit. The twins of the
@@ -244,22 +291,30 @@ specification in the architecture document (extrinsic memory and conflict
 network section) at the size being simulated, so at eight engines
 ``ReadWithinBound`` checks 75 cycles, ``CommitWithinBound`` 41 cycles and
 ``HeldOfferAccepted`` 8 cycles in the write network and 16 in the read network.
-At two engines the formulas give the bounds proved above.
+At two and four engines the formulas give the bounds proved above.
 
 Limits
 ------
 
-* At four engines only the exactly-once property of the write network is
-  checked, and only as a bounded proof of depth 6. k-induction of depth 3 with
-  the strengthening invariants did not finish within ten minutes, neither for
-  all write properties (yices and bitwuzla) nor for exactly-once alone (yices).
-  bmc takes about 30 s to depth 6 and about 4 minutes to depth 7, so depth 6
-  is what ``make formal`` runs. The read network is proved
-  at two engines only, except its offer bound, which is also proved at four
-  and eight.
-* The read bound of 21 cycles and the write bound of 11 cycles are proved but
-  not shown to be reached. The read offer bound is shown to be reached at two
-  engines only. The bounds of the network specification at other sizes are
+* The count properties under ``FV_COUNT`` (commits never exceed accepted
+  writes, a response comes only with a read outstanding, ``idle_o`` means none
+  is in flight) are proved at two engines only. Their invariant compares the
+  harness's count of requests in flight with a sum over queues. At four engines
+  k-induction of depth 1 was stopped without a result after 3 minutes for the
+  read network and 2 minutes for the write network. With the write count kept
+  per bank it was stopped after 12 minutes, and with the write properties also
+  stated per bank after 3 minutes. ``abc pdr`` without invariants took
+  3.5 minutes for the write counts at two engines and had not finished the read
+  counts at two engines after 4.5 minutes, so it was not tried at four. These
+  runs shared the machine with other jobs.
+* At eight engines only the read offer bound is proved. k-induction of depth 1
+  of the read latency bound (75 cycles) reached its limit of 15 minutes, and
+  that of the write properties was stopped after 5 minutes. The latency
+  bounds, exactly-once delivery and write ordering at eight engines are checked
+  in simulation only.
+* The latency bounds (read 21 and 39 cycles, write 11 and 21 cycles) are proved
+  but not shown to be reached. The read offer bound is shown to be reached at
+  two engines only. The bounds of the network specification at other sizes are
   checked in simulation only.
 * The order proof of the descriptor queue at Depth 3 passes but takes about
   4 minutes with ``abc pdr``, so ``make formal`` runs it at Depth 2.
