@@ -271,16 +271,21 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
 
 Every property passes, and the bounded task expected to fail fails. The
 bounded task of the write network at four engines is kept beside the unbounded
-one, which covers it. Each proof
-was also run against a copy of the RTL with one deliberate fault (FIFO count,
-arbiter pointer, write flush, write entry select, read credit, read tag
-pipeline, response arbiter pointer held still, aborted head taken), and each
-fault made its proof fail or end undecided. The four-engine write task was run against
-the write entry select fault and a FIFO that hands out its second entry first,
-and the four-engine read tasks against the read credit, read tag pipeline and
-response arbiter faults. Each fault made the tasks end undecided, except that
-the response arbiter fault leaves every read answered once and is caught by the
-latency bound only.
+one, which covers it.
+
+Each proof was also run against a copy of the RTL with one deliberate fault
+(FIFO count, arbiter pointer, write flush, write entry select, read credit,
+read tag pipeline, response arbiter pointer held still, aborted head taken), and
+each fault made its proof fail or end undecided. The write tasks ``order`` and
+``four_prove`` were run against the write entry select fault and a FIFO that
+hands out its second entry first, and the read tasks at four engines against
+the read credit, read tag pipeline and response arbiter faults. Each fault made
+these tasks end undecided, except that the response arbiter fault leaves every
+read answered once and is caught by the latency bound only. bmc finds a trace
+of 4 cycles at two engines in which that FIFO commits a later write of a stream
+first. At four engines it finds reads and writes that miss a latency bound set
+below the unloaded latency (4 cycles for reads, 1 for writes). These runs are
+not part of ``make formal``.
 
 The SVA twins are concurrent assertions with ``ATD_ASSERT`` in the unit itself
 and run in every Verilator simulation that contains the unit. The twins of the
@@ -308,10 +313,10 @@ Limits
   counts at two engines after 4.5 minutes, so it was not tried at four. These
   runs shared the machine with other jobs.
 * At eight engines only the read offer bound is proved. k-induction of depth 1
-  of the read latency bound (75 cycles) reached its limit of 15 minutes, and
-  that of the write properties was stopped after 5 minutes. The latency
-  bounds, exactly-once delivery and write ordering at eight engines are checked
-  in simulation only.
+  reached its limit of 15 minutes for the read latency bound (75 cycles) and of
+  10 minutes for the exactly-once task of either network (with the ordering
+  check in the write network). The latency bounds, exactly-once delivery and
+  write ordering at eight engines are checked in simulation only.
 * The latency bounds (read 21 and 39 cycles, write 11 and 21 cycles) are proved
   but not shown to be reached. The read offer bound is shown to be reached at
   two engines only. The bounds of the network specification at other sizes are
