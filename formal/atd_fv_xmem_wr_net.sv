@@ -251,7 +251,6 @@ module atd_fv_xmem_wr_net
   logic [P-1:0] hold_marked;
   logic [P-1:0][P-1:0][ReqDepth-1:0] slot_marked;
   logic [P-1:0] cmt_marked;
-  int unsigned queued_total;
 
   // place of the marked write, followed alongside the network
   typedef enum logic [1:0] {
@@ -447,15 +446,50 @@ module atd_fv_xmem_wr_net
   end
 
 `ifdef FV_COUNT
-  always_comb begin
-    queued_total = 32'($countones(u_dut.cmt_valid_q)) + 32'($countones(u_dut.hold_valid_q));
-    for (int unsigned e = 0; e < P; e++) begin
-      for (int unsigned b = 0; b < P; b++) begin
-        queued_total += 32'(u_dut.voq_count[e][b]);
+  // writes in flight per bank, by the bank they name
+  // The queues are summed per bank and the banks then summed, because no solver finished the
+  // induction step of one sum over every queue at four engines.
+  logic [FlightWidth-1:0] bank_flight_q[P];
+  logic [FlightWidth-1:0] bank_flight_total;
+
+  for (genvar b = 0; b < P; b++) begin : gen_bank_flight
+    logic [P-1:0] accept_here;
+    logic [FlightWidth-1:0] queued;
+
+    for (genvar e = 0; e < P; e++) begin : gen_hit
+      assign accept_here[e] = accept[e] && req_bank_i[e] == bank_t'(b);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_flight_q[b] <= '0;
+      end else if (abort_i) begin
+        bank_flight_q[b] <= '0;
+      end else begin
+        bank_flight_q[b] <= bank_flight_q[b] + FlightWidth'($countones(accept_here)) -
+            FlightWidth'(bank_en[b]);
       end
     end
+
+    always_comb begin
+      queued = FlightWidth'(u_dut.cmt_valid_q[b]);
+      for (int unsigned e = 0; e < P; e++) begin
+        queued += FlightWidth'(u_dut.voq_count[e][b]);
+        queued += FlightWidth'(u_dut.hold_valid_q[e] && u_dut.hold_bank_q[e] == bank_t'(b));
+      end
+      if (rst_ni) begin
+        assert (queued == bank_flight_q[b]);
+      end
+    end
+  end
+
+  always_comb begin
+    bank_flight_total = '0;
+    for (int unsigned b = 0; b < P; b++) begin
+      bank_flight_total += bank_flight_q[b];
+    end
     if (rst_ni) begin
-      assert (queued_total == 32'(flight_q));
+      assert (bank_flight_total == flight_q);
     end
   end
 `endif

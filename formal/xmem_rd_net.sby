@@ -1,7 +1,8 @@
 # safety, bound: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
 # accept, accept4, accept8: unbounded, k-induction of depth 3 with the strengthening in
 # FV_ACCEPT_INDUCTION
-# safety4, bound4: unbounded, k-induction of depth 1 with the strengthening in FV_INDUCTION
+# safety4, bound4, count4: unbounded, k-induction of depth 1 with the strengthening in
+# FV_INDUCTION, count4 with bitwuzla
 # reach: bmc of depth 16 of the offer bound alone, one below the proved one, expected to fail
 [tasks]
 safety
@@ -11,6 +12,7 @@ accept4
 accept8
 safety4
 bound4
+count4
 reach
 
 [options]
@@ -24,12 +26,15 @@ safety4: depth 1
 safety4: timeout 600
 bound4: depth 1
 bound4: timeout 600
+count4: depth 1
+count4: timeout 600
 reach: mode bmc
 reach: depth 16
 reach: expect fail
 
 [engines]
-smtbmc yices
+~count4: smtbmc yices
+count4: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_COUNT -D FV_FLUSH -G NumEngines=2 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
@@ -39,6 +44,7 @@ accept4: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngin
 accept8: read_slang -D SYNTHESIS -D FV_ACCEPT -D FV_ACCEPT_INDUCTION -G NumEngines=8 -G BankDepth=4 -G AcceptBound=16 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 safety4: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_FLUSH -G NumEngines=4 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 bound4: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_BOUND -G NumEngines=4 -G BankDepth=4 -G ReadBound=39 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
+count4: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_COUNT -D FV_FLUSH -G NumEngines=4 -G BankDepth=4 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 reach: read_slang -D SYNTHESIS -D FV_ACCEPT -G NumEngines=2 -G BankDepth=4 -G AcceptBound=3 --top atd_fv_xmem_rd_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_rd_net.sv atd_fv_xmem_rd_net.sv
 prep -top atd_fv_xmem_rd_net
 
