@@ -13,16 +13,16 @@ checks of the RTL are left out of the proofs and run in simulation instead.
 ``make formal`` runs every ``formal/*.sby`` from the repository root, with one
 work folder per task in ``build/formal/``. It fails when a task fails, ends
 undecided or cannot run, or when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc`` or ``yices-smt2`` is missing. The complete run took
-5.5 minutes here with two tasks at a time (``sby -j 2``, where ``make formal``
-runs four) while other jobs loaded the machine. The two network files took
-5 minutes of it, 3 minutes more than before the four-engine tasks and the
-ordering task were added. The longest tasks are the read latency bound at four
-engines (about 1.5 minutes alone, 3.5 minutes when sharing), the read
-exactly-once task at four engines and the read offer bound at eight engines
-(about 2 minutes each). The write tasks ``order`` and ``four_prove`` and the
-read tasks ``safety4`` and ``bound4`` stop after 10 minutes (the ``timeout``
-option of sby), and a task stopped this way fails.
+``yosys-smtbmc`` or ``yices-smt2`` is missing. The two ``count4`` tasks also
+need ``bitwuzla`` and fail without it. The complete run took 5.3 minutes here
+with two tasks at a time (``sby -j 2``, where ``make formal`` runs four) while
+other jobs loaded the machine. The two network files took 5 minutes of it,
+3 minutes more than the same files before the four-engine tasks and the
+ordering task were added. The longest tasks are the write count and the read
+latency bound at four engines and the read offer bound at eight engines, 1 to
+3.5 minutes each depending on the load. The tasks added with them (``order``,
+``four_prove``, ``safety4``, ``bound4`` and both ``count4``) stop after
+10 minutes (the ``timeout`` option of sby), and a task stopped this way fails.
 
 Method
 ------
@@ -49,7 +49,7 @@ The network harnesses group their checks under defines (``FV_ONCE``,
 ``FV_BOUND``, ``FV_COUNT``, in the write harness ``FV_ORDER`` and, in the read
 harness, ``FV_FLUSH`` and ``FV_ACCEPT``), so a task can run a subset of them.
 The network proofs use k-induction, of depth 3 at two engines and of depth 1
-at four. Their harnesses add strengthening invariants under ``FV_INDUCTION``
+at four engines and for the write ordering. Their harnesses add strengthening invariants under ``FV_INDUCTION``
 and read the state of the network through hierarchical references. The
 invariants cover the FIFO pointers and counts, the form of the arbiter priority
 masks, the place of the marked entry and a rank that bounds its remaining wait.
@@ -66,9 +66,16 @@ entry found in any register or valid slot sits at the place. Each of these
 invariants speaks of one register, queue or slot, which keeps the induction
 step small. An earlier form counted the marked entries over the whole network
 instead, and at four engines yices did not finish the induction step of that
-count in ten minutes. The count of requests in flight under ``FV_COUNT`` is
-still a sum over every queue, and it is proved at two engines only (see the
-limits).
+count in ten minutes.
+
+The checks under ``FV_COUNT`` compare the harness's count of requests in
+flight with the contents of the network, which is a sum of queue counts. The
+read harness keeps its count per engine. The write harness keeps it per bank,
+by the bank each write names, and checks that the bank counts add up to the
+total. At four engines the count tasks run with bitwuzla. With yices their
+induction step of depth 1 was stopped without a result after 2 to 12 minutes,
+and bitwuzla did not finish the write count within 8 minutes while it was kept
+as one sum over every queue.
 
 The ordering check of the write harness covers one stream, the writes of one
 engine to one bank. Bit 1 of the word marks the writes that the engine of the
@@ -198,15 +205,17 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
    * - atd_xmem_wr_net
      - Commits never exceed accepted writes, and ``idle_o`` means every
        accepted write is committed
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - 2, 4 engines
+     - unbounded, k-induction depth 3, yices (2 engines), depth 1, bitwuzla
+       (4 engines)
      - ``CommitsFollowAccepts``, ``IdleCommittedAll``
    * - atd_xmem_wr_net
      - The cycle after ``abort_i`` the network is idle and writes no bank.
        ``commit_count_o`` restarts at 0 on ``start_i`` and otherwise adds the
        bank enables
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - 2, 4 engines
+     - unbounded, k-induction depth 3, yices (2 engines), depth 1, bitwuzla
+       (4 engines)
      - ``FlushEmpties``, ``CommitCountRestarts``, ``CommitCountFollowsBanks``
    * - atd_xmem_rd_net
      - An accepted read is answered exactly once, on its own engine, with its
@@ -226,8 +235,9 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
    * - atd_xmem_rd_net
      - A response comes only while the engine has a read outstanding, and
        ``idle_o`` means none is outstanding
-     - 2 engines
-     - unbounded, k-induction depth 3, yices
+     - 2, 4 engines
+     - unbounded, k-induction depth 3, yices (2 engines), depth 1, bitwuzla
+       (4 engines)
      - ``ResponseHasRequest``, ``IdleMeansNoneOutstanding``,
        ``ResponseQueueNoOverflow``
    * - atd_xmem_rd_net
@@ -281,7 +291,9 @@ each fault made its proof fail or end undecided. The write tasks ``order`` and
 hands out its second entry first, and the read tasks at four engines against
 the read credit, read tag pipeline and response arbiter faults. Each fault made
 these tasks end undecided, except that the response arbiter fault leaves every
-read answered once and is caught by the latency bound only. bmc finds a trace
+read answered once and is caught by the latency bound only. The write flush
+fault made the write ``count4`` task end undecided, and the read credit fault
+the read ``count4`` task. bmc finds a trace
 of 4 cycles at two engines in which that FIFO commits a later write of a stream
 first. At four engines it finds reads and writes that miss a latency bound set
 below the unloaded latency (4 cycles for reads, 1 for writes). These runs are
@@ -301,22 +313,12 @@ At two and four engines the formulas give the bounds proved above.
 Limits
 ------
 
-* The count properties under ``FV_COUNT`` (commits never exceed accepted
-  writes, a response comes only with a read outstanding, ``idle_o`` means none
-  is in flight) are proved at two engines only. Their invariant compares the
-  harness's count of requests in flight with a sum over queues. At four engines
-  k-induction of depth 1 was stopped without a result after 3 minutes for the
-  read network and 2 minutes for the write network. With the write count kept
-  per bank it was stopped after 12 minutes, and with the write properties also
-  stated per bank after 3 minutes. ``abc pdr`` without invariants took
-  3.5 minutes for the write counts at two engines and had not finished the read
-  counts at two engines after 4.5 minutes, so it was not tried at four. These
-  runs shared the machine with other jobs.
 * At eight engines only the read offer bound is proved. k-induction of depth 1
   reached its limit of 15 minutes for the read latency bound (75 cycles) and of
   10 minutes for the exactly-once task of either network (with the ordering
-  check in the write network). The latency bounds, exactly-once delivery and
-  write ordering at eight engines are checked in simulation only.
+  check in the write network). The count tasks were not tried at eight
+  engines. The latency bounds, exactly-once delivery, write ordering and counts
+  at eight engines are checked in simulation only.
 * The latency bounds (read 21 and 39 cycles, write 11 and 21 cycles) are proved
   but not shown to be reached. The read offer bound is shown to be reached at
   two engines only. The bounds of the network specification at other sizes are
