@@ -13,15 +13,16 @@ checks of the RTL are left out of the proofs and run in simulation instead.
 ``make formal`` runs every ``formal/*.sby`` from the repository root, with one
 work folder per task in ``build/formal/``. It fails when a task fails, ends
 undecided or cannot run, or when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc`` or ``yices-smt2`` is missing. The two ``count4`` tasks also
-need ``bitwuzla`` and fail without it. The complete run took 5.3 minutes here
-with two tasks at a time (``sby -j 2``, where ``make formal`` runs four) while
-other jobs loaded the machine. The two network files took 5 minutes of it,
-3 minutes more than the same files before the four-engine tasks and the
-ordering task were added. The longest tasks are the write count and the read
-latency bound at four engines and the read offer bound at eight engines, 1 to
-3.5 minutes each depending on the load. The tasks added with them (``order``,
-``four_prove``, ``safety4``, ``bound4`` and both ``count4``) stop after
+``yosys-smtbmc`` or ``yices-smt2`` is missing. The tasks that run with bitwuzla
+(both ``count4``, ``eight_prove``, ``safety8`` and ``bound8``) also need
+``bitwuzla`` and fail without it. The complete run took 11 minutes here with
+two tasks at a time (``sby -j 2``, where ``make formal`` runs four) while other
+jobs kept the load average near 26 on eight cores. The two network files took
+10.5 minutes of it, against 2 minutes measured the same way before the tasks
+at four and eight engines and the ordering task were added. The longest tasks
+are the eight-engine read tasks and the four-engine write count, 2 to 4 minutes
+each under that load. The added tasks (``order``, ``four_prove``, ``count4``,
+``eight_prove``, ``safety4``, ``bound4``, ``safety8`` and ``bound8``) stop after
 10 minutes (the ``timeout`` option of sby), and a task stopped this way fails.
 
 Method
@@ -49,7 +50,7 @@ The network harnesses group their checks under defines (``FV_ONCE``,
 ``FV_BOUND``, ``FV_COUNT``, in the write harness ``FV_ORDER`` and, in the read
 harness, ``FV_FLUSH`` and ``FV_ACCEPT``), so a task can run a subset of them.
 The network proofs use k-induction, of depth 3 at two engines and of depth 1
-at four engines and for the write ordering. Their harnesses add strengthening invariants under ``FV_INDUCTION``
+at four and eight engines and for the write ordering. Their harnesses add strengthening invariants under ``FV_INDUCTION``
 and read the state of the network through hierarchical references. The
 invariants cover the FIFO pointers and counts, the form of the arbiter priority
 masks, the place of the marked entry and a rank that bounds its remaining wait.
@@ -75,7 +76,9 @@ by the bank each write names, and checks that the bank counts add up to the
 total. At four engines the count tasks run with bitwuzla. With yices their
 induction step of depth 1 was stopped without a result after 2 to 12 minutes,
 and bitwuzla did not finish the write count within 8 minutes while it was kept
-as one sum over every queue.
+as one sum over every queue. The eight-engine tasks also run with bitwuzla,
+because yices did not finish them within 10 minutes (15 minutes for the read
+latency bound).
 
 The ordering check of the write harness covers one stream, the writes of one
 engine to one bank. Bit 1 of the word marks the writes that the engine of the
@@ -136,10 +139,10 @@ the environment.
 Results
 -------
 
-Sizes: the write network runs with NumEngines 2 and 4, BankDepth 4 and ReqDepth
-4. The read network runs with NumEngines 2 and 4, BankDepth 4, ReqDepth 4,
-RspDepth 2 and RspDepthOwn 4, the depths that ``atd_xmem`` uses, and its offer
-bound also with NumEngines 8. The FIFO holds 4-bit words.
+Sizes: the write network runs with NumEngines 2, 4 and 8, BankDepth 4 and
+ReqDepth 4. The read network runs with NumEngines 2, 4 and 8, BankDepth 4,
+ReqDepth 4, RspDepth 2 and RspDepthOwn 4, the depths that ``atd_xmem`` uses.
+The FIFO holds 4-bit words.
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +179,9 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
    * - atd_xmem_wr_net
      - An accepted write is committed exactly once, in one bank, to its bank
        and offset with its word, and ``idle_o`` stays low until then
-     - 2, 4 engines
-     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4, 8 engines), yices
+       (bitwuzla at 8 engines)
      - ``TrackedWriteHeld``, ``TrackedWriteQueued``, ``TrackedWriteAtHead``,
        ``TrackedWriteCommitted``, ``OneCommitPerBank``
    * - atd_xmem_wr_net
@@ -188,19 +192,21 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
    * - atd_xmem_wr_net
      - No write of an engine to a bank is committed ahead of an earlier write
        of that engine to that bank
-     - 2, 4 engines
-     - unbounded, k-induction depth 1, yices
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 1, yices (bitwuzla at 8 engines)
      - ``TrackedWriteQueued``, ``TrackedWriteAtHead``
    * - atd_xmem_wr_net
-     - An accepted write is committed within 11 cycles (2 engines) and 21
-       cycles (4 engines)
-     - 2, 4 engines
-     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
+     - An accepted write is committed within 11, 21 and 41 cycles at 2, 4 and
+       8 engines
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4, 8 engines), yices
+       (bitwuzla at 8 engines)
      - ``CommitWithinBound``
    * - atd_xmem_wr_net
-     - An offer held on one bank is refused for at most P cycles (2 and 4)
-     - 2, 4 engines
-     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
+     - An offer held on one bank is refused for at most P cycles (2, 4 and 8)
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4, 8 engines), yices
+       (bitwuzla at 8 engines)
      - ``HeldOfferAccepted``
    * - atd_xmem_wr_net
      - Commits never exceed accepted writes, and ``idle_o`` means every
@@ -221,16 +227,18 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
      - An accepted read is answered exactly once, on its own engine, with its
        tag and the word at its bank and offset, and ``idle_o`` stays low until
        then
-     - 2, 4 engines
-     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4, 8 engines), yices
+       (bitwuzla at 8 engines)
      - ``TrackedReadHeld``, ``TrackedReadQueued``, ``TrackedReadAtHead``,
        ``TrackedReadAccess``, ``TrackedReadData``, ``TrackedReadReturned``,
        ``TrackedReadAnswered``
    * - atd_xmem_rd_net
-     - An accepted read is answered within 21 cycles (2 engines) and 39 cycles
-       (4 engines)
-     - 2, 4 engines
-     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
+     - An accepted read is answered within 21, 39 and 75 cycles at 2, 4 and
+       8 engines
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4, 8 engines), yices
+       (bitwuzla at 8 engines)
      - ``ReadWithinBound``
    * - atd_xmem_rd_net
      - A response comes only while the engine has a read outstanding, and
@@ -243,8 +251,9 @@ bound also with NumEngines 8. The FIFO holds 4-bit words.
    * - atd_xmem_rd_net
      - The cycle after ``abort_i`` the network is idle, sends no response and
        reads no bank
-     - 2, 4 engines
-     - unbounded, k-induction depth 3 (2 engines) and 1 (4 engines), yices
+     - 2, 4, 8 engines
+     - unbounded, k-induction depth 3 (2 engines) and 1 (4, 8 engines), yices
+       (bitwuzla at 8 engines)
      - ``FlushEmpties``
    * - atd_xmem_rd_net
      - An offer is refused for at most 4 cycles (2P)
@@ -293,9 +302,8 @@ the read credit, read tag pipeline and response arbiter faults. Each fault made
 these tasks end undecided, except that the response arbiter fault leaves every
 read answered once and is caught by the latency bound only. The write flush
 fault made the write ``count4`` task end undecided, and the read credit fault
-the read ``count4`` task. bmc finds a trace
-of 4 cycles at two engines in which that FIFO commits a later write of a stream
-first. At four engines it finds reads and writes that miss a latency bound set
+the read ``count4`` task. bmc finds a trace of 4 cycles at two engines in which
+that FIFO commits a later write of a stream first. At four engines it finds reads and writes that miss a latency bound set
 below the unloaded latency (4 cycles for reads, 1 for writes). These runs are
 not part of ``make formal``.
 
@@ -308,20 +316,17 @@ specification in the architecture document (extrinsic memory and conflict
 network section) at the size being simulated, so at eight engines
 ``ReadWithinBound`` checks 75 cycles, ``CommitWithinBound`` 41 cycles and
 ``HeldOfferAccepted`` 8 cycles in the write network and 16 in the read network.
-At two and four engines the formulas give the bounds proved above.
+At two, four and eight engines the formulas give the bounds proved above.
 
 Limits
 ------
 
-* At eight engines only the read offer bound is proved. k-induction of depth 1
-  reached its limit of 15 minutes for the read latency bound (75 cycles) and of
-  10 minutes for the exactly-once task of either network (with the ordering
-  check in the write network). The count tasks were not tried at eight
-  engines. The latency bounds, exactly-once delivery, write ordering and counts
-  at eight engines are checked in simulation only.
-* The latency bounds (read 21 and 39 cycles, write 11 and 21 cycles) are proved
-  but not shown to be reached. The read offer bound is shown to be reached at
-  two engines only. The bounds of the network specification at other sizes are
-  checked in simulation only.
+* The count checks under ``FV_COUNT`` were not run at eight engines, where
+  they are checked in simulation only.
+* The latency bounds (read 21, 39 and 75 cycles, write 11, 21 and 41 cycles)
+  are proved but not shown to be reached. The read offer bound is shown to be
+  reached at two engines only. The bounds of the network specification at
+  other sizes are checked in simulation only.
+* The eight-engine tasks were not run against the deliberate faults.
 * The order proof of the descriptor queue at Depth 3 passes but takes about
   4 minutes with ``abc pdr``, so ``make formal`` runs it at Depth 2.

@@ -1,13 +1,14 @@
 # two: unbounded, k-induction of depth 3 with the strengthening in FV_INDUCTION
 # four: bounded, bmc of depth 6
-# order, four_prove, count4: unbounded, k-induction of depth 1 with the strengthening in
-# FV_INDUCTION, count4 with bitwuzla
+# order, four_prove, count4, eight_prove: unbounded, k-induction of depth 1 with the
+# strengthening in FV_INDUCTION, count4 and eight_prove with bitwuzla
 [tasks]
 two
 four
 order
 four_prove
-count4
+count4: bitwuzla
+eight_prove: bitwuzla
 
 [options]
 two: mode prove
@@ -23,10 +24,13 @@ four_prove: timeout 600
 count4: mode prove
 count4: depth 1
 count4: timeout 600
+eight_prove: mode prove
+eight_prove: depth 1
+eight_prove: timeout 600
 
 [engines]
-~count4: smtbmc yices
-count4: smtbmc bitwuzla
+~bitwuzla: smtbmc yices
+bitwuzla: smtbmc bitwuzla
 
 [script]
 two: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_BOUND -D FV_COUNT -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=11 -G AcceptBound=2 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
@@ -34,6 +38,7 @@ four: read_slang -D SYNTHESIS -D FV_ONCE -G NumEngines=4 -G BankDepth=4 -G ReqDe
 order: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_ORDER -G NumEngines=2 -G BankDepth=4 -G ReqDepth=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 four_prove: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_ORDER -D FV_BOUND -G NumEngines=4 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=21 -G AcceptBound=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 count4: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_COUNT -G NumEngines=4 -G BankDepth=4 -G ReqDepth=4 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
+eight_prove: read_slang -D SYNTHESIS -D FV_INDUCTION -D FV_ONCE -D FV_ORDER -D FV_BOUND -G NumEngines=8 -G BankDepth=4 -G ReqDepth=4 -G CommitBound=41 -G AcceptBound=8 --top atd_fv_xmem_wr_net atd_pkg.sv atd_fifo.sv atd_rr_arb.sv atd_xmem_wr_net.sv atd_fv_xmem_wr_net.sv
 prep -top atd_fv_xmem_wr_net
 
 [files]
