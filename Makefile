@@ -106,7 +106,7 @@ coverage:
 
 # formal proofs at small sizes, each sby file run from the repository root into build/formal
 FORMAL_JOBS := $(sort $(wildcard formal/*.sby))
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 
 .PHONY: formal
 formal:
