@@ -9,9 +9,10 @@ SHORT = 64
 LONG = 300
 WATCHDOG_US = 1500
 
-# fewer random rounds on the slower builds with more engines, enough for every kind of
-# abort that the test requires on seed 1
+# fewer random rounds on the slower builds with more engines. A seed that has not yet found
+# every kind of abort the test requires runs further rounds, up to the limit.
 RANDOM_ROUNDS = 24 if build_params().num_engines == 1 else 16
+RANDOM_ROUNDS_LIMIT = 4 * RANDOM_ROUNDS
 
 # one engine, and two and eight engines on the shipped builds that other modules share
 BUILDS = [
@@ -280,7 +281,9 @@ async def random_aborts(dut):
     outcomes = []
 
     # jobs stream in freely, and after a random delay any unfinished job may be aborted
-    for _ in range(RANDOM_ROUNDS):
+    for round_index in range(RANDOM_ROUNDS_LIMIT):
+        if round_index >= RANDOM_ROUNDS and not abort_goals_missing(outcomes):
+            break
         while len(tb.pushed) - len(tb.records) > 3:
             await ClockCycles(dut.clk_i, 64)
         jobs = []
@@ -315,12 +318,19 @@ async def random_aborts(dut):
         tb.log.info("abort of tag %d found it %s and gave %s", victim.tag, outcomes[-1][0], record)
 
     await tb.finish()
+    tb.log.info("%d random aborts", len(outcomes))
+    missing = abort_goals_missing(outcomes)
+    assert not missing, f"after {len(outcomes)} random aborts, none {'; none '.join(missing)} ({outcomes})"
+
+
+def abort_goals_missing(outcomes):
     states = {state for seen, _, _ in outcomes for state in seen}
     cut = {halves % 2 for _, result, halves in outcomes if result == ABORTED and halves}
-    missing = {"queued", "loading", "waiting", "loaded"} - states
-    assert not missing, f"no random abort found a job {sorted(missing)}"
-    assert cut == {0, 1}, f"random aborts cut halves of one decoder only ({outcomes})"
-    assert any(result != ABORTED for _, result, _ in outcomes), "no random abort came after the last half"
+    missing = [f"found a job {state}" for state in ("queued", "loading", "waiting", "loaded") if state not in states]
+    missing += [f"cut a half of decoder {decoder + 1}" for decoder in (0, 1) if decoder not in cut]
+    if not any(result != ABORTED for _, result, _ in outcomes):
+        missing.append("came after the last half")
+    return missing
 
 
 @pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
