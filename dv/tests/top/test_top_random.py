@@ -352,12 +352,30 @@ class Traffic:
                 await tb.release(tag)
                 self.failed.remove(tag)
 
+    def ended_ahead(self, world):
+        # readings in which the first one or two loaded jobs have ended, as in the abort readings
+        readings = [world]
+        for count in (1, 2):
+            candidate = readings[-1].fork(f"{world.label}, {count} loaded jobs ended at a check point")
+            model = candidate.model
+            loaded = [entry for entry in model.pending if entry.llrs is not None]
+            if not loaded or loaded[0].job.tag == candidate.decode_abort:
+                break
+            model.run(until=loaded[0].job.tag)
+            readings.append(candidate)
+        return readings
+
     async def check_point(self):
         tb = self.tb
         await tb.wait_input(cycles=200000)
         self.unsure_tags.clear()
         await tb.expect_reg(Reg.ID, ID_VALUE)
         await tb.expect_reg(Reg.CONFIG, config_value(tb.params))
+
+        # a loaded job can end in the block before its record is seen. Its channel buffer is then
+        # free, so the job behind it may already have taken held beats and counted them as strays.
+        tb.expire()
+        tb.keep([reading for world in tb.worlds for reading in self.ended_ahead(world)])
         if not tb.irq_causes & IRQ_STRAY:
             await tb.check_stray()
         else:
