@@ -146,7 +146,9 @@ defaults. The final-check cases are aimed from the ports and from figures of
 the interface specification. The cases at start and at the barrier use a long
 job of K = 16,384, the capped and aborted cases one of K = 4,096, and every
 case K = 1,024 at two engines. ``random_aborts`` runs 24 rounds at one engine
-and 16 on the other builds.
+and 16 on the other builds, and goes on, up to four times as many, until its
+aborts have found a queued, a loading, a waiting and a loaded job, cut a half
+of each decoder and come once after the last half.
 
 Where a final check fell is confirmed at the ports where the interface
 specification allows it. The completion bound leaves 46 cycles for the
@@ -409,7 +411,9 @@ occasional long stalls, and some packets are sent up to 2,000 cycles after
 their push. Reset is asserted with jobs in flight in an epoch drawn from the
 later two thirds of the run, and with a probability of 0.05 in each epoch
 after it. The epochs that follow a reset reload both tables and must decode
-bit-exact.
+bit-exact. At a check point STRAY_COUNT is also compared in the readings where
+the first one or two loaded jobs have ended, because the block frees a channel
+buffer at the end of the last half, before the job's record is seen.
 
 Only aborts whose record the ports fix are aimed. A job aborted before any of
 its beats is sent gives the same record whether it was queued or awaited its
