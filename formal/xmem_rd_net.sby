@@ -4,6 +4,7 @@
 # safety4, bound4, count4, safety8, bound8: unbounded, k-induction of depth 1 with the
 # strengthening in FV_INDUCTION, count4, safety8 and bound8 with bitwuzla
 # reach: bmc of depth 16 of the offer bound alone, one below the proved one, expected to fail
+# the eight-engine tasks took 3 to 10 minutes here, longer under load, so they get 30 minutes
 [tasks]
 safety
 bound
@@ -31,9 +32,9 @@ bound4: timeout 600
 count4: depth 1
 count4: timeout 600
 safety8: depth 1
-safety8: timeout 600
+safety8: timeout 1800
 bound8: depth 1
-bound8: timeout 600
+bound8: timeout 1800
 reach: mode bmc
 reach: depth 16
 reach: expect fail

@@ -2,6 +2,7 @@
 # four: bounded, bmc of depth 6
 # order, four_prove, count4, eight_prove: unbounded, k-induction of depth 1 with the
 # strengthening in FV_INDUCTION, count4 and eight_prove with bitwuzla
+# the eight-engine tasks took 3 to 10 minutes here, longer under load, so they get 30 minutes
 [tasks]
 two
 four
@@ -26,7 +27,7 @@ count4: depth 1
 count4: timeout 600
 eight_prove: mode prove
 eight_prove: depth 1
-eight_prove: timeout 600
+eight_prove: timeout 1800
 
 [engines]
 ~bitwuzla: smtbmc yices
