@@ -139,9 +139,10 @@ flops, and at the sizes of the layout build to 84,777 cells and 13 macros,
 against 140,096 cells and none (``make synth SYNTH_DESIGN=atd_siso``, the
 second with ``VERILOG_TOP_PARAMS="NumEngines 2 WindowLen 16 LlrWidth 5
 MaxBlockLen 64"``). At the slow corner before placement the worst setup slack
-of the engine at its defaults is +223.4 ps, against +193.7 ps with the buffers
-in flops, and the worst path from a macro output has +753.2 ps, so the macros'
-218 ps clock-to-output is not critical. The window buffers keep the read hold
+of the engine at its defaults was +223.4 ps, against +193.7 ps with the buffers
+in flops. Since the recursion unit registers its ports it is +253.4 ps at 81,041
+cells. The worst path from a macro output has +753.2 ps, so the macros' 218 ps
+clock-to-output is not critical. The window buffers keep the read hold
 flops, because a
 recursion unit that reads a word just before a stall takes it only when the
 rotation moves on.
