@@ -55,7 +55,7 @@ the plan in [doc/design_review.rst](doc/design_review.rst). Software uses
 ## Building and testing
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
-SymbiYosys and eqy, and Python 3.11 with the packages in `dv/requirements.txt`.
+SymbiYosys with yices and bitwuzla, and eqy, and Python 3.11 with the packages in `dv/requirements.txt`.
 The test command is
 
 ```
@@ -78,7 +78,7 @@ runs that command.
 | `accuracy` | fixed-point against floating-point decoding in the model (outside CI) |
 | `synth` | ASAP7 synthesis and timing at the slow corner (outside CI) |
 | `pnr` | layout unit by unit through the OpenROAD flow, then `gate` (outside CI) |
-| `gate` | the reduced top's synthesized netlist in Icarus from X, control outputs and one bit-exact job (outside CI) |
+| `gate` | the reduced top's synthesized netlist in Icarus from X, control outputs and one bit-exact job under three power-up draws (outside CI) |
 
 The shipped parameter sets are the default (8 engines, W = 32, L = 8, 16,384)
 and (P, W, L, maximum block) = (1, 32, 8, 16,384), (1, 64, 7, 1,024),
@@ -110,62 +110,88 @@ configuration and SDC of `make synth`, at the slow (WC) and fast (BC) corners
 with a 20 ps hold margin, and then runs `make gate`. About 60,000 cells take
 18 GB here, so the design is laid out unit by unit. The smallest top with every
 unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has
-242,981 cells and the engine alone 80,393 at its defaults and 84,777 at
-W = 16, L = 5, all above that size. The units of that top other than the engine
-are laid out alone at its sizes (`PNR_UNITS`, `make pnr-unit-<module>`), and
-of the engine its recursion unit `atd_acs`, which holds the one-cycle
-add-compare-select loop, at its defaults (`PNR_ENGINE_UNITS`,
-`make pnr-engine-<module>`). The whole top and the whole engine remain
-available as `PNR_CONFIGS=layout` and `PNR_CONFIGS=engine` for a machine with
-more memory.
+248,218 cells, and the engine alone has 81,041 at its defaults and 84,777 at
+the layout build's sizes, all above that size. Reducing the window, LLR width
+or block length does not bring the engine below it, because most of its cells
+are in its three recursion units, its boundary store and its control. The
+units of that top other than the engine are laid out alone at its sizes
+(`PNR_UNITS`, `make pnr-unit-<module>`), and of the engine its recursion unit
+`atd_acs`, which holds the one-cycle add-compare-select loop, at its defaults
+(`PNR_ENGINE_UNITS`, `make pnr-engine-<module>`). The whole top and the whole
+engine remain available as `PNR_CONFIGS=layout` and `PNR_CONFIGS=engine` for a
+machine with more memory.
+
+The SDC holds every input that goes straight into a flop against the whole
+clock insertion delay, so hold repair needs a buffer chain on each such input.
+The flow's default limit of hold buffers (20 % of the instances) stopped the
+first layout of the output stage in clock tree synthesis, with 1,430 endpoints
+to repair. `syn/repair_timing.tcl`, sourced through the flow's `PRE_CTS_TCL`
+and `PRE_GLOBAL_ROUTE_TCL` hooks, raises the limit to half the instances.
 
 `syn/pnr_report.tcl` reads each run's reports and final database and prints
 the wall time and peak memory of every step, routed and unrouted nets, the
 router's DRC count, setup WNS and TNS, the worst hold slack and the worst
-register to register setup slack at each corner, area and cells. It fails on a missing report, figure or line that it cannot
-parse, and on a failed criterion.
+register to register setup slack at each corner, area and cells. It fails on a
+missing report, figure or line that it cannot parse, and on a failed criterion.
 
 | Unit | Sizes | Cells | Area | Routed nets, DRC | Setup WNS, WC and BC | Worst hold, WC and BC | Wall time, peak memory | Target that measured it |
 |---|---|---|---|---|---|---|---|---|
 | Interleaver `atd_ilv` | 2 engines, W = 16, 64-bit blocks | 7,253 | 970.1 µm² | 6,838, 0 | +442.2 ps, +825.6 ps | +65.7 ps, +33.8 ps | 66 min, 3.5 GB | `make pnr-unit-atd_ilv` |
 | Extrinsic memories and networks `atd_xmem` | 2 engines, W = 16, 64-bit blocks | 13,219 | 1,846.8 µm² | 12,452, 0 | +432.3 ps, +790.8 ps | +59.7 ps, +25.4 ps | 54 min, 5.3 GB | `make pnr-unit-atd_xmem` |
-| Recursion unit `atd_acs` (add-compare-select) | engine defaults | 16,290 | 1,690.1 µm² | 15,976, 0 | -769.0 ps, -165.4 ps (register to register +512.5 ps, +1,241.9 ps) | +62.1 ps, +38.6 ps | 51 min, 4.8 GB | `make pnr-engine-atd_acs` |
 | Iteration controller `atd_iter_ctrl` | 2 engines, W = 16, 64-bit blocks | 13,231 | 1,770.6 µm² | 12,684, 0 | +196.6 ps, +296.3 ps | +66.3 ps, +31.0 ps | 29 min, 7.2 GB | `make pnr-unit-atd_iter_ctrl` |
+| Registers and queues `atd_regs` | 2 engines, W = 16, 64-bit blocks | 28,770 | 4,095.6 µm² | 27,516, 0 | +134.0 ps, +649.1 ps | +80.4 ps, +36.6 ps | 164 min, 10.2 GB | `make pnr-unit-atd_regs` |
+| Recursion unit `atd_acs`, first attempt, ports not registered | engine defaults | 16,290 | 1,690.1 µm² | 15,976, 0 | -769.0 ps, -165.4 ps | +62.1 ps, +38.6 ps | 51 min, 4.8 GB | `make pnr-engine-atd_acs` on the earlier RTL |
+| Recursion unit `atd_acs`, second attempt, registered ports | engine defaults | 14,345 | 1,590.8 µm² | 13,986, 0 | +204.8 ps, +857.9 ps | +79.0 ps, +42.6 ps | 30 min, 5.2 GB | `make pnr-engine-atd_acs` |
 
-The interleaver, the extrinsic memories with their networks and the iteration
-controller pass every criterion. The recursion unit fails setup only on paths from its input ports,
-which carry the SDC's external budget of 40 % of the cycle at both ends. In the
-engine these paths run between the neighbouring units' registers, and the
-engine synthesized whole has +223.4 ps. Its add-compare-select loop, register
-to register, has +512.5 ps at WC after routing (see the known issues). The
-output stage, the register file, the input stage and the engine's other parts
-have not been laid out yet. The wall times were measured while other jobs
-loaded the machine.
+The interleaver, the extrinsic memories with their networks, the iteration
+controller and the register file pass every criterion. The recursion unit
+failed setup in its first layout only on paths from its input ports (worst
+`branch_i` to `next_o` through the whole add-compare-select step), which
+carried the SDC's budget of 40 % of the cycle at both ends, while its loop had
++512.5 ps at WC. In the engine each of those ports faced a register with no
+logic between, so the branch register, the step result register and copies of
+the trellis selects and the max-log flag moved into the unit, with no change of
+latency. In its second layout every port meets a register of the unit, and it
+passes every criterion. Its worst path at WC runs from the copy of the trellis
+selects through the step into the metric registers. The output stage's first
+layout stopped in clock tree synthesis at the old hold buffer limit and has not
+been laid out again with the raised one. The input stage and the engine's other
+parts have not been laid out. The wall times were measured while other jobs
+loaded the machine, and the register file's routing took 101 min of its 164.
 
-`make gate` synthesizes the `layout` top and simulates its netlist in Icarus
-with the ASAP7 cell models and the project's macro models, in two runs that
-both start from X with no initial values. The first checks that
+`make gate` synthesizes the `layout` top once and simulates its netlist in
+Icarus with the ASAP7 cell models and the project's macro models, in four runs
+that start from X with no initial values in the netlist. The first checks that
 `s_axis_tready_o`, `m_axis_tvalid_o`, `pready_o`, `pslverr_o` and `irq_o` are
 known from the first cycle of reset through a whole K = 40 job (soft output,
 cap 1) up to its first output beat, and that this beat's TLAST, TID and TUSER
-are known and TID is the job's tag. The second checks the same outputs through
-reset and a table load, then gives every flop without reset that is still X
-a seeded random value, as silicon has at power-up, and decodes the same job
-bit-exact against the model. Macro words stay X, because the simulator's
-interface does not reach the arrays of the macro models in the netlist. The random values are needed
-because X in unwritten state passes through gates whose RTL ignores it (the
-engine's branch sum in the first half, which the RTL sets to zero, and its
-forward metric load), so the netlist would show X where the hardware result is
-defined. Both runs pass on the netlist of the release RTL (242,981 cells, 26
-macros). Synthesis and simulation took 25 min here at a peak of 2.6 GB.
+are known and TID is the job's tag. Its macro words stay X. The other three
+runs decode the same job bit-exact against the model, each under its own
+power-up draw (`power-up 1` to `power-up 3`), whose seed is derived from its
+name and the test seed (`SEED`) and printed in the log. The macro models are
+compiled with `ATD_MACRO_RANDOM_INIT` and given the seed as `+atd_macro_seed`,
+so every word starts random, each instance from the seed mixed with a hash of
+its path. Each of these runs checks the same outputs through reset and a table
+load, then gives every flop without reset that is still X a random value from
+the same seed, as silicon has at power-up. The random values are needed because
+X in unwritten state passes through gates whose RTL ignores it (the engine's
+branch sum in the first half, which the RTL sets to zero, and its forward
+metric load), so the netlist would show X where the hardware result is defined.
+Every macro word read before it is written is logged. All four runs pass on the
+netlist of the release RTL (248,218 cells, 26 macros). In each draw 24,423 of
+the 24,900 flops without reset are still X after the table load, no macro word
+is X, and 40 words of the window buffers' response arrays are read before any
+write. These reads fall in the job's first half, in which the response arrays
+are not written and the RTL discards their data. The whole target took 72 min
+here at a peak of 2.7 GB while other jobs loaded the machine.
 
 ## Release 1.0
 
 Release 1.0 has every feature above, and no data corruption or hang is known.
 The VERSION register at 0x074 reads 0x00010000 (major 1, minor 0), and the ID
-register reads 0x41544443. The release is not yet signed off, because
-`make pnr` has not laid out every unit (see the known issues). The figures
-below are measured on the release RTL unless the row says otherwise.
+register reads 0x41544443. The release is not signed off, because `make pnr`
+has not laid out every unit (see the known issues). The figures below are
+measured on the release RTL unless the row says otherwise.
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
@@ -173,23 +199,24 @@ below are measured on the release RTL unless the row says otherwise.
 | Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
-| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +293.1 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters) | `make synth` |
-| Cells at full size, before placement | none stated | 782,688 cells (90,934 flops) and 228 macros | `make synth` |
-| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem` and `atd_iter_ctrl` (worst setup +196.6 ps at WC, worst hold +25.4 ps at BC). `atd_acs` misses setup on its port paths (-769.0 ps at WC) and has +512.5 ps register to register. The other units have not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
-| Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`) and 1,690.1 µm² (`atd_acs`), 1,770.6 µm² (`atd_iter_ctrl`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
-| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact after power-up values are drawn for the flops left unknown (242,981 cells, 26 macros) | `make gate` |
-| RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,482) and branches (883) after exclusions, all 32 cover points hit | `make coverage` |
-| Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent (M12), 1 waived (M08) | `make mutants` |
-| Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 16 tasks proved, one of them bounded (write network at four engines, depth 6), and one bounded search that shows the read offer bound of 4 cycles is reached at two engines | `make formal` |
+| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +293.1 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters), on the RTL before the recursion unit's ports were registered and the input stage's fill count was fixed, and not rerun since | `make synth` |
+| Cells at full size, before placement | none stated | 782,688 cells (90,934 flops) and 228 macros, on the same earlier RTL | `make synth` |
+| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl` and `atd_regs` (worst setup +134.0 ps at WC, worst hold +25.4 ps at BC). `atd_acs`, the engine's recursion unit with the one-cycle add-compare-select loop, meets them at the engine's defaults (+204.8 ps at WC) after its ports were registered. The output stage, the input stage and the engine's other parts have not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
+| Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,095.6 µm² (`atd_regs`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
+| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (248,218 cells, 26 macros) | `make gate` |
+| RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,490) and branches (888) after exclusions, all 32 cover points hit | `make coverage` |
+| Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent (M12), 1 waived (M08). M09 left the table with its line and M34 was drawn in its place | `make mutants` |
+| Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 25 tasks proved, one of them bounded (write network at four engines, depth 6, beside its unbounded proof), and one bounded search that shows the read offer bound of 4 cycles is reached at two engines. Both networks are proved at two, four and eight engines, their count checks at two and four | `make formal` |
 
 Every unit alone at the parameters of the full-size build, at the slow corner
 before placement. The engine row is one of the eight engines.
 
 | Unit | Module | Cells | Flops | Macros | Worst setup slack | Target that measured it |
 |---|---|---|---|---|---|---|
-| Engine | `atd_siso` | 80,393 | 8,221 | 16 | +223.4 ps | `make synth SYNTH_DESIGN=atd_siso` |
+| Engine | `atd_siso` | 81,041 | 8,284 | 16 | +253.4 ps | `make synth SYNTH_DESIGN=atd_siso` |
+| Recursion unit of the engine | `atd_acs` | 11,304 | 606 | 0 | +504.1 ps | `make synth SYNTH_DESIGN=atd_acs` |
 | Extrinsic memories and networks | `atd_xmem` | 87,106 | 16,231 | 16 | +556.5 ps | `make synth SYNTH_DESIGN=atd_xmem` |
-| Input stage | `atd_in_stage` | 45,697 | 5,774 | 16 | +164.8 ps | `make synth SYNTH_DESIGN=atd_in_stage` |
+| Input stage | `atd_in_stage` | 46,011 | 5,772 | 16 | +164.8 ps | `make synth SYNTH_DESIGN=atd_in_stage` |
 | Interleaver | `atd_ilv` | 4,864 | 835 | 20 | +461.3 ps | `make synth SYNTH_DESIGN=atd_ilv` |
 | Iteration controller | `atd_iter_ctrl` | 10,428 | 1,561 | 0 | +267.2 ps | `make synth SYNTH_DESIGN=atd_iter_ctrl` |
 | Output stage | `atd_out_stage` | 10,768 | 853 | 48 | +282.4 ps | `make synth SYNTH_DESIGN=atd_out_stage` |
@@ -198,54 +225,73 @@ before placement. The engine row is one of the eight engines.
 The worst unit paths run from an input port to an output port, with 40 % of
 the cycle outside the unit at each end, so they are pessimistic for paths
 between two units. The engine's worst path runs from its engine index input to
-its segment base register. The engine's worst register-to-register path was
-its forward ACS loop at +571.3 ps before its buffers moved into macros.
+its segment base register, and its worst register-to-register path is its
+forward ACS loop at +508.8 ps. The recursion unit registers its ports, so its
+worst path is that loop.
 
 ## Known issues
 
 - The release is not signed off, because `make pnr` has not laid out every
-  unit. `atd_ilv`, `atd_xmem` and `atd_iter_ctrl` at the layout build's sizes
-  pass, and the engine's `atd_acs` fails setup on its port paths (below).
-  `atd_out_stage`, `atd_regs`, `atd_in_stage` and the engine's parts other
-  than `atd_acs` have not been laid out, because each layout took 30 to 66
-  minutes here and they run one at a time. The whole reduced top (242,981
-  cells with 26 macros at `ATD_CONFIG=layout`) and the whole engine (80,393
-  cells at its defaults, 84,777 at W = 16, L = 5) are larger than the 60,000
-  cells that take 18 GB here, so neither has been laid out whole.
-- `atd_acs` laid out alone fails setup (WNS -769.0 ps at WC, -165.4 ps at BC)
-  on paths from its input ports to its output ports and registers, which
-  carry the SDC's external budget of 40 % of the cycle at both ends. In the
-  engine these paths run between the neighbouring units' registers. Its
-  register to register paths, among them the add-compare-select loop, have
-  +512.5 ps at WC and +1,241.9 ps at BC, every net is routed with no DRC
-  violation, and hold is met. This is the first layout attempt at the
-  engine's critical loop, and no second has been made.
-- The gate-level bit-exact job starts from one seeded draw of power-up values
-  for the flops without reset still unknown after the table load, because X
-  in unwritten state passes through gates whose RTL ignores it. Macro words
-  stay X, because the simulator's interface does not reach the memory arrays
-  of the macro models in the netlist. A real read of unwritten state during
-  the job would therefore show as a mismatch for that draw only, not as a
-  certain X. The run that
-  stays at X checks the control outputs only up to the first output beat, and
-  could fail through the same pessimism without a hardware fault.
-- The read network's latency bound (21 cycles) is proved at two engines only,
-  and its held-offer bound (2P cycles) at two, four and eight engines with
-  request and response queues of the shipped depths and banks of 4 words. The
-  extra cycle that one-entry response queues would add is checked by a bounded
-  search only. At four engines only the write network's exactly-once delivery
-  is checked, as a bounded proof of depth 6, because k-induction does not
-  finish in ten minutes.
+  unit. `atd_ilv`, `atd_xmem`, `atd_iter_ctrl` and `atd_regs` at the layout
+  build's sizes pass. The output stage's only layout stopped in clock tree
+  synthesis when hold repair reached the flow's default buffer limit, and it
+  has not been run again with the raised limit. The input stage and the
+  engine's parts other than `atd_acs` have not been laid out, because the
+  layouts run one at a time and took 29 to 164 minutes each here. The whole
+  reduced top (248,218 cells with 26 macros at `ATD_CONFIG=layout`) and the
+  whole engine (81,041 cells at its defaults, 84,777 at the layout build's
+  sizes) are larger than the 60,000 cells that take 18 GB here, so neither has
+  been laid out whole.
+- The gate-level bit-exact job is checked under three seeded power-up draws of
+  the flops without reset and of the macro words. This is a sample, not a
+  proof that no result depends on power-up state. The run that stays at X
+  checks the control outputs only up to the first output beat, and could fail
+  through X pessimism without a hardware fault.
+- The network proofs run at two, four and eight engines with request and
+  response queues of the shipped depths and banks of 4 words. The count checks
+  (commits never exceed accepted writes, a response only with a read
+  outstanding, idle means none in flight) are proved at two and four engines
+  only, and the eight-engine tasks were not run against deliberate faults. The
+  latency bounds (reads 21, 39 and 75 cycles, writes 11, 21 and 41 at two, four
+  and eight engines) are proved but not shown to be reached, and the read offer
+  bound is shown reached at two engines only. The extra cycle that one-entry
+  response queues would add is checked by a bounded search only. The eight-engine
+  read tasks took about 6 minutes each here.
 - Mutant M08 (an interleaver load flag) is waived as equivalent by reasoning,
   because eqy could not prove it.
-- The interface specification gives no latency for an abort against beats that
-  the block has already accepted. The abort tests therefore accept the abort
-  landing up to three beats or 24 cycles on either side of the write to ABORT.
-- At two engines the CRC final-check cases at start and at the D2 barrier are
-  skipped, because the long job's final check ends before the short job can
-  reach its barrier there. The final-check cases confirm where the check fell
-  by internal signals of the iteration controller, so renaming them breaks
-  the test.
+- Near the hand-over from loaded to decoding and near the end of a half, the
+  ports cannot tell which case an abort met, so the abort record may enter at
+  t+3 or t+8, or at t+4 or t+8. The testbench keeps every reading the
+  specification allows there. It bounds the writer's hold and a first beat's
+  wait, for which the specification gives no duration, by 3 ceil(K/16) + 2 and
+  22 cycles, and it reads a later first beat at the head in t-1 as not ending
+  an awaited packet of which no beat arrived, which the specification does not
+  state (the block agrees).
+- The abort tests check cycles only in their directed cases. The random aborts
+  check the beats each job took, the records, packets and stray counts, but not
+  when a record arrived, and they check the halves of a decoding abort only to
+  be below the model's count. The reservation of an aborted queued or loading
+  job's tag is checked only as a PUSH refused after the record. The
+  specification gives no cycle in which the input stage takes the next job
+  after a packet ends except after an abort, so `abort_without_effect` waits
+  100 cycles before its abort.
+- The directed test of an abort during the fill of an early-ended packet
+  (`test_top_abort_fill`) runs at one and two engines, and times the fill to
+  the cycle only where the writer never holds the input back (K a multiple of 8
+  with at least 16 kept LLRs in every 8 steps).
+- At two engines the CRC final-check cases at start and at the D2 barrier cannot
+  occur and are skipped: both checks end within 103 cycles of the short job's
+  start, and its D2 barrier comes at least 320 cycles after it. Four final-check
+  cases still read the iteration controller (the pass at the start of half 4,
+  the pass at the D2 barrier, the pass before the hand-over and the capped check
+  after the hand-over while idle), because the interface specification gives no
+  port event for the end of a D2 half or for the hand-over. Their port checks
+  use a 46-cycle hand-over bound that the specification implies through the
+  completion bound but does not state alone.
+- The aim of `crc_final: delayed_check_passes_at_barrier` is calibrated from
+  the block's timing and misses at seed 2 with eight engines (the pass falls
+  at the start of half 4). CI runs seed 1, where it hits. At K = 1,024 the
+  aborted final-check case has a margin of 6 to 7 cycles in its port check.
 - The macro models return X after a cycle without a read, and Verilator turns
   each X into a random value that is fixed per assignment for the run, so a
   reader that took an unread word whose random value happened to be harmless
@@ -255,7 +301,20 @@ its forward ACS loop at +571.3 ps before its buffers moved into macros.
   64, run with `ATD_SISO_MACROS=all`.
 - The RAM wrappers have no reset, so their read hold and row select flops in
   the macro build start at random values. They steer only read data, which no
-  reader takes before its own read.
-- The random regression in CI converges on about half of its good jobs (12 of
-  22 at seed 1), and its aborts are aimed only where the outcome can be
-  predicted from the ports.
+  reader takes before its own read. The recursion unit's copies of the trellis
+  selects and the max-log flag have no reset either. They are loaded every
+  cycle and settle before the first step of a half (`StepOnSettledConfig`).
+- The random regression converges between 15 and 71 % of its good jobs per
+  seed (12 of 22 at seed 1), and its aborts are aimed only where the outcome
+  can be predicted from the ports. `make regress` passed on seeds 1 to 45 and
+  100 to 102 at 10 epochs and on seeds 61 to 63 at 60 epochs, but it runs
+  pytest without `-s`, so a passing seed's log has no shares, and it runs every
+  seed in one folder. Its 60-epoch runs reset once, and seed 63 decoded only 3
+  jobs after its reset.
+- The bench library's STRAY_COUNT check allows for jobs that the block has
+  already ended only at the random test's check point. Another test that reads
+  STRAY_COUNT while jobs decode could fail the same way without a design fault.
+- `test_top_reset`, `test_top_backpressure`, `test_top_errors` and
+  `test_top_queues` run at one engine unless `ATD_SWEEP=1`. They passed on
+  seeds 2 to 6 at one engine, and `test_top_abort` on seeds 1 to 6 at one, two
+  and eight engines.
