@@ -107,19 +107,20 @@ one Yosys process (`/usr/bin/time -v make synth`).
 
 `make pnr` takes the design through the whole OpenROAD flow with the
 configuration and SDC of `make synth`, at the slow (WC) and fast (BC) corners
-with a 20 ps hold margin, and then runs `make gate`. About 60,000 cells take
-18 GB here, so the design is laid out unit by unit. The smallest top with every
-unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has
-248,218 cells, and the engine alone has 81,041 at its defaults and 84,777 at
-the layout build's sizes, all above that size. Reducing the window, LLR width
-or block length does not bring the engine below it, because most of its cells
-are in its three recursion units, its boundary store and its control. The
-units of that top other than the engine are laid out alone at its sizes
-(`PNR_UNITS`, `make pnr-unit-<module>`), and of the engine its recursion unit
-`atd_acs`, which holds the one-cycle add-compare-select loop, at its defaults
-(`PNR_ENGINE_UNITS`, `make pnr-engine-<module>`). The whole top and the whole
-engine remain available as `PNR_CONFIGS=layout` and `PNR_CONFIGS=engine` for a
-machine with more memory.
+with a 20 ps hold margin, and then runs `make gate`. About 60,000 cells take 18
+GB here, so the design is laid out unit by unit. The smallest top with every
+unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has 248,218
+cells, and the engine alone has 81,041 at its defaults and had 84,777 at the
+layout build's sizes before its recursion unit registered its ports, all above
+that size. The smaller window, LLR width and block length of that build did not
+make the engine smaller, because most of its cells are in its three recursion
+units, its boundary store and its control, and smaller sizes have not been
+tried. The units of that top other than the engine are laid out alone at its
+sizes (`PNR_UNITS`, `make pnr-unit-<module>`), and of the engine its recursion
+unit `atd_acs`, which holds the one-cycle add-compare-select loop, at its
+defaults (`PNR_ENGINE_UNITS`, `make pnr-engine-<module>`). The whole top and
+the whole engine remain available as `PNR_CONFIGS=layout` and
+`PNR_CONFIGS=engine` for a machine with more memory.
 
 The SDC holds every input that goes straight into a flop against the whole
 clock insertion delay, so hold repair needs a buffer chain on each such input.
@@ -240,8 +241,8 @@ worst path is that loop.
   layouts run one at a time and took 29 to 164 minutes each here. The whole
   reduced top (248,218 cells with 26 macros at `ATD_CONFIG=layout`) and the
   whole engine (81,041 cells at its defaults, 84,777 at the layout build's
-  sizes) are larger than the 60,000 cells that take 18 GB here, so neither has
-  been laid out whole.
+  sizes before its recursion unit registered its ports) are larger than the
+  60,000 cells that take 18 GB here, so neither has been laid out whole.
 - The gate-level bit-exact job is checked under three seeded power-up draws of
   the flops without reset and of the macro words. This is a sample, not a
   proof that no result depends on power-up state. The run that stays at X
