@@ -606,7 +606,7 @@ Completion bound
 ----------------
 
 Every job completes, converged or not, within a fixed number of cycles of its
-start, provided the output sink never holds ``m_axis_tready_i`` low, the
+start plus the cycles in which the output sink stalls it, provided the
 completion queue has room and no abort of another job is completing at the
 same time.
 
@@ -624,9 +624,11 @@ The job ends when its own status record enters the completion queue. With E
 entries and mb layers in its profile, cap N and B output bits, the number of
 cycles from start to end is at most::
 
-    T = N * (2 * E + 16 * mb + 32) + 4 * nb + ceil(B / 128) + S + 64
+    T = N * (2 * E + 16 * mb + 32) + 4 * nb + ceil(B / 128) + S + 64 + H
 
-where S is ceil(B / 16) when soft_en is set and 0 otherwise. An iteration reads
+where S is ceil(B / 16) when soft_en is set and 0 otherwise, and H counts the
+cycles from start to end in which ``m_axis_tvalid_o`` is high and
+``m_axis_tready_i`` is low. An iteration reads
 E entries. Every read-side wait (a hazard on a column still to be written, a
 full Q FIFO, a full finalize queue and the drain at the iteration's end) lasts
 only until the write side, which never stalls, has written an earlier layer, so
