@@ -453,6 +453,12 @@ Besides the scoreboard, F holds an entry back for three reasons.
   that cycle, and when decoding goes on, the first entry of the next iteration
   passes F in the same cycle.
 
+The wire ``hazard_wait`` is high in each cycle in which the head of the FIFO
+is in the issue window and its column bit holds it back, whatever the other
+limits. Nothing in the controller reads it, so synthesis removes it. The
+throughput test counts it, and puts the other cycles without an issue down to
+the first of the limits above that holds.
+
 Stop decision
 ~~~~~~~~~~~~~
 

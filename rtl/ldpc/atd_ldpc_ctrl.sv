@@ -283,6 +283,12 @@ module atd_ldpc_ctrl
   assign pass_first = pass && head_first;
   assign first_iter = state_q == StRun && iterations_q == '0;
 
+  // scoreboard waits, counted by the throughput test and otherwise unloaded
+  // verilator lint_off UNUSEDSIGNAL
+  logic hazard_wait;
+  // verilator lint_on UNUSEDSIGNAL
+  assign hazard_wait = issue_window && head_valid && hazard && !abort_hit;
+
   always_comb begin
     index_d = index_q;
     layer_d = layer_q;
