@@ -239,5 +239,18 @@ gate:
 	python3 syn/gate_test.py --netlist $(PNR_HOME)/results/asap7/atd_top/layout/1_2_yosys.v \
 	  --config layout
 
+# the ldpc decoder's layout build (ATD_CONFIG=ldpc-layout), laid out unit by unit because its
+# top has about twice the cells that a layout here can take
+PNR_LDPC_UNITS ?= atd_ldpc_ctrl atd_ldpc_prof atd_ldpc_app atd_ldpc_in
+
+.PHONY: pnr-ldpc
+pnr-ldpc: $(addprefix pnr-ldpc-unit-,$(PNR_LDPC_UNITS))
+
+pnr-ldpc-unit-%:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
+	TMPDIR=/tmp $(PNR) ATD_CONFIG=ldpc-layout DESIGN_NAME=$*
+	$(PNR) ATD_CONFIG=ldpc-layout DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=pnr_report
+
 clean:
 	rm -rf $(BUILD)
