@@ -227,6 +227,13 @@ the register is empty or handed over in that cycle. The token register holds
 one job for the decode controller, so the next job can be taken and claim a
 buffer while the previous one waits there.
 
+The token is offered on ``loaded_valid_o`` only in a cycle that follows a cycle
+in which ``loaded_ready_i`` was high and no token was offered. The controller
+stays ready until it takes a token, so every offer is taken in its first cycle
+and the token never changes while it is offered. A token that waits for a busy
+controller is offered in the second cycle in which the controller is idle, one
+cycle later than a plain valid and ready hand-over would allow.
+
 Framing
 ~~~~~~~
 
@@ -326,8 +333,9 @@ which is offered on ``cpl_o`` from cycle t + 2. The next job is taken only
 after the record has been accepted. A job taken in the cycle of an abort of its
 tag is aborted in the same way with counts of 0. An abort after the end of the
 packet sets ``aborted`` in the token, while the words are still being written,
-while the job waits in the token state or in the token register, but not in
-the cycle in which the controller takes the token.
+while the job waits in the token state or in the token register before it is
+offered. An abort in the cycle of the offer is applied by the controller, which
+takes the token in that cycle.
 
 Checks
 ~~~~~~
@@ -336,8 +344,9 @@ The unit asserts that the beat queue has room for every beat taken, that the
 buffer and the queue never hold more than four beats, that no beat is taken
 past the job's last beat, that the packer writes only columns below nb and only
 while its job loads, that every overflow and boundary stays within the next
-word, that the last word is written only after the packet has ended, and that
-the token and the record stay stable while they wait.
+word, that the last word is written only after the packet has ended, that
+the controller takes the token in the cycle of the offer, and that the token
+and the record stay stable while they are offered.
 
 APP buffers
 -----------

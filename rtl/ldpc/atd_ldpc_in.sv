@@ -67,6 +67,7 @@ module atd_ldpc_in
   logic [ProductWidth-1:0] info_product_q;
   logic offered_q;
 
+  logic held_q;
   logic loaded_valid_q;
   ldpc_loaded_t loaded_q;
   logic cpl_valid_q;
@@ -128,7 +129,7 @@ module atd_ldpc_in
   assign info_llrs = bit_count_t'(info_product_q - ProductWidth'(job_q.desc.fillers));
 
   // hand-over to the decode controller
-  assign token_free = !loaded_valid_q || loaded_ready_i;
+  assign token_free = !held_q || handoff;
   assign move = token_free && ((state_q == StLoad && pack_done) || state_q == StToken);
   assign handoff = loaded_valid_q && loaded_ready_i;
 
@@ -281,20 +282,24 @@ module atd_ldpc_in
     end
   end
 
+  // The token is offered only after a cycle in which the controller was idle and took no
+  // token, so it is taken in the cycle of the offer. An abort can then mark it while it waits
+  // without changing an offer, and the controller applies an abort that meets the hand-over.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      held_q <= 1'b0;
       loaded_valid_q <= 1'b0;
       loaded_q <= '0;
     end else begin
+      loaded_valid_q <= (move || (held_q && !handoff)) && loaded_ready_i && !loaded_valid_q;
       if (move) begin
-        loaded_valid_q <= 1'b1;
+        held_q   <= 1'b1;
         loaded_q <= token;
       end else begin
         if (handoff) begin
-          loaded_valid_q <= 1'b0;
+          held_q <= 1'b0;
         end
-        // the controller applies an abort that meets the hand-over
-        if (loaded_valid_q && !loaded_ready_i && abort_valid_i &&
+        if (held_q && !loaded_valid_q && abort_valid_i &&
             abort_tag_i == loaded_q.job.desc.tag && loaded_q.job.error == ErrNone) begin
           loaded_q.aborted <= 1'b1;
         end
@@ -349,8 +354,10 @@ module atd_ldpc_in
   assign reserve_valid_o = reserve_q;
   assign reserve_tag_o   = reserve_tag_q;
 
-  `ATD_ASSERT(LoadedHeld, loaded_valid_q && !loaded_ready_i |=> loaded_valid_q && $stable
-                          (loaded_q.job), clk_i, rst_ni)
+  `ATD_ASSERT(OfferedTokenStable, loaded_valid_o && !loaded_ready_i |=> loaded_valid_o && $stable
+                                  (loaded_o), clk_i, rst_ni)
+  `ATD_ASSERT(OfferTakenAtOnce, loaded_valid_o |-> loaded_ready_i, clk_i, rst_ni)
+  `ATD_ASSERT(OfferOfHeldToken, loaded_valid_q |-> held_q, clk_i, rst_ni)
   `ATD_ASSERT(CplHeld, cpl_valid_q && !cpl_ready_i |=> cpl_valid_q && $stable(cpl_q), clk_i, rst_ni)
   `ATD_ASSERT(PackDoneWhileLoading, pack_done |-> state_q == StLoad, clk_i, rst_ni)
   `ATD_ASSERT(PackDoneAfterPacket, pack_done |-> frame_ended, clk_i, rst_ni)
