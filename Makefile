@@ -241,7 +241,7 @@ gate:
 
 # the ldpc decoder's layout build (ATD_CONFIG=ldpc-layout), laid out unit by unit because its
 # top has about twice the cells that a layout here can take
-PNR_LDPC_UNITS ?= atd_ldpc_ctrl atd_ldpc_prof atd_ldpc_app atd_ldpc_in
+PNR_LDPC_UNITS ?= atd_ldpc_ctrl atd_ldpc_prof atd_ldpc_app atd_ldpc_out atd_ldpc_in atd_ldpc_regs
 
 .PHONY: pnr-ldpc
 pnr-ldpc: $(addprefix pnr-ldpc-unit-,$(PNR_LDPC_UNITS))
