@@ -80,9 +80,11 @@ Where a test enables it, every job is also checked against the completion
 bound of the interface specification. A job starts at the latest of its PUSH
 write, the end of its packet at the input and the record of the job pushed
 before it, and ends with its own record. A job without input is taken to start
-at the later of its push and the previous packet end. A job whose window saw
-the sink stall a valid beat, or an abort complete, is reported and not
-checked, since the bound does not hold then.
+at the later of its push and the previous packet end. The bound is extended
+by the cycles of the window in which the sink stalls a valid beat, counted up
+to the earliest cycle in which the record can have entered. A job whose window
+saw an abort complete is reported and not checked, since the bound does not
+hold then.
 
 Running
 -------
@@ -186,8 +188,12 @@ profile
 L11: aborts before the first beat and in mid packet of a drain   ``review: l11_abort_while_draining``             pass
 Completion bound with the worst hazard profile (20 layers of     ``bound: bound_with_free_sink``                  pass
 degree 24 on the same columns in opposite orders), the L2
-profiles, the reference code and the limits profile
-The same jobs behind a sink that stalls in bursts                ``bound: bound_with_stalling_sink``              pass
+profiles alone and back to back, the reference code and the
+limits profile
+The same jobs behind a sink that stalls in bursts, every job     ``bound: bound_with_stalling_sink``              pass
+checked with its stalled cycles added to the bound
+The same jobs behind a sink that stalls about every other        ``bound: bound_with_choppy_sink``                pass
+cycle, with stalls in the windows of the hazard and L2 jobs
 Reserved bits, write strobes, read-only and write-only           ``registers: register_map``                      pass
 registers, unlisted and unaligned addresses, CPL_POP when empty
 STRAY, PROF_DONE and CPL against their enables, W1C, STRAY_COUNT ``registers: interrupts_and_strays``             pass

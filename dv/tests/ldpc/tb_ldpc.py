@@ -469,6 +469,7 @@ class Bench:
         self.check_bound = False
         self.check_cycles = True
         self.bound_report = []
+        self.bound_unchecked = []
         self.status_order = []
         self.packet_order = []
         self.collecting = False
@@ -1167,17 +1168,21 @@ class Bench:
         self._frame(job)
         start = self._start_of(job)
         entered = job.noticed_at - job.notice_lag
-        limit = 16 if job.error else bound_cycles(job.desc, job.profile)
-        stalls = bisect.bisect_right(self.out_stalls, job.noticed_at) - bisect.bisect_left(self.out_stalls, start)
+        # stalls are counted up to the earliest cycle in which the record can have entered,
+        # because a later end adds at most one stall for every cycle it adds
+        stalls = bisect.bisect_right(self.out_stalls, entered) - bisect.bisect_left(self.out_stalls, start)
+        limit = (16 if job.error else bound_cycles(job.desc, job.profile)) + stalls
         aborts = [other for other in self.jobs if other.aborted_at is not None and start <= other.aborted_at <= job.noticed_at]
         took = entered - start
         self.bound_report.append((job, took, limit, stalls))
-        if stalls or aborts:
+        if aborts:
+            self.bound_unchecked.append(job)
             return
         if took > limit:
-            self._fail(
+            self.error(
                 f"{job.name()} ended {took} to {took + job.notice_lag} cycles after its start, above the bound {limit} "
-                f"(pushed {job.pushed_at}, packet end {job.input_end}, start {start}, record seen {job.noticed_at})"
+                f"with {stalls} stalled cycles (pushed {job.pushed_at}, packet end {job.input_end}, start {start}, "
+                f"record seen {job.noticed_at})"
             )
 
     async def _collect_packets(self):

@@ -34,32 +34,56 @@ async def run_bound(dut, name, jobs, **gaps):
         fields["stop_en"] = False
         await tb.submit(tb.job(index, ebn0_db=float(rng.uniform(0.5, 3)), label=f"bound {count} profile {index}", **fields))
 
+    # the L2 profiles alone, so that each job's window holds its whole decode and packet
+    for index in (1, 2):
+        await tb.wait_jobs()
+        label = f"alone profile {index}, cap 8"
+        await tb.submit(tb.job(index, ebn0_db=1.0, label=label, iter_cap=8, stop_en=False, soft_en=True, out_all=True))
+
     # the worst hazard profile and the largest profile, at their longest
     await tb.wait_jobs()
     await tb.load_profile(3, limits_profile(tb.params.lanes))
     await tb.submit(tb.job(0, ebn0_db=1.0, label="hazard, cap 8", iter_cap=8, stop_en=False, soft_en=True, out_all=True))
     await tb.submit(tb.job(3, ebn0_db=1.0, label="limits, cap 2", iter_cap=2, stop_en=False, soft_en=True, out_all=True))
+    await tb.wait_jobs()
+    for job, took, limit, stalls in tb.bound_report:
+        tb.log.info("%-28s %6d of %6d cycles, %d stalled", job.label, took, limit, stalls)
     await tb.finish()
     return tb
+
+
+def assert_all_checked(tb):
+    assert len(tb.bound_report) == len(tb.jobs), "some job was not measured against the bound"
+    assert not tb.bound_unchecked, f"jobs not checked against the bound: {[job.label for job in tb.bound_unchecked]}"
+
+
+def assert_stalled_on(tb, profiles):
+    # the stalls must fall inside the windows of jobs on the hazard and L2 profiles, or the
+    # stall term of the bound goes untested for them
+    stalled = {job.desc.profile for job, _, _, stalls in tb.bound_report if stalls}
+    missing = sorted(set(profiles) - stalled)
+    assert not missing, f"no job on profiles {missing} saw the sink stall in its window"
 
 
 @cocotb.test()
 async def bound_with_free_sink(dut):
     tb = await run_bound(dut, "bound_with_free_sink", 10, in_gaps=0.2)
-    assert len(tb.bound_report) == len(tb.jobs), "some job was not measured against the bound"
-    for job, took, limit, _ in tb.bound_report:
-        tb.log.info("%-28s %6d of %6d cycles", job.label, took, limit)
+    assert_all_checked(tb)
 
 
 @cocotb.test()
 async def bound_with_stalling_sink(dut):
-    # the bound holds only while the sink takes every beat, so jobs whose window saw a stall
-    # are reported and not checked
     tb = await run_bound(dut, "bound_with_stalling_sink", 10, out_gaps=0.05, out_bursts=0.004)
-    checked = [item for item in tb.bound_report if not item[3]]
-    for job, took, limit, stalls in tb.bound_report:
-        tb.log.info("%-28s %6d of %6d cycles, %d stalls", job.label, took, limit, stalls)
-    assert checked, "every job saw the sink stall, so none was checked against the bound"
+    assert_all_checked(tb)
+    assert any(stalls for *_, stalls in tb.bound_report), "the sink never stalled a job"
+
+
+@cocotb.test()
+async def bound_with_choppy_sink(dut):
+    # single-cycle stalls on about every other beat, on every job's packet
+    tb = await run_bound(dut, "bound_with_choppy_sink", 12, out_gaps=0.5)
+    assert_all_checked(tb)
+    assert_stalled_on(tb, (0, 1, 2))
 
 
 @pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
