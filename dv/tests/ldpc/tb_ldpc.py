@@ -18,7 +18,7 @@ from cocotb import start_soon
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, Event, FallingEdge, First, Lock, ReadOnly, RisingEdge
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_results
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -146,7 +146,7 @@ def run_ldpc(test_file, parameters=None, testcase=None):
     includes, sources = runner.read_filelist(runner.ROOT / FILELIST)
     waves = os.environ.get("WAVES", "0") == "1"
 
-    simulator = get_runner("verilator")
+    simulator = runner.simulator()
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -176,6 +176,8 @@ def run_ldpc(test_file, parameters=None, testcase=None):
     assert total > 0, f"{test_path.name} ran no cocotb test on {TOPLEVEL}"
     assert failed == 0, f"{failed} of {total} cocotb tests failed on {TOPLEVEL} ({key})"
 
+    if not runner.COVERAGE_ON:
+        return
     runner.COVERAGE.mkdir(parents=True, exist_ok=True)
     label = os.path.relpath(test_dir, runner.ROOT / "build").replace(os.sep, "--")
     shutil.copyfile(test_dir / "coverage.dat", runner.COVERAGE / f"{label}.dat")
