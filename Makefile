@@ -102,6 +102,12 @@ unit:
 accuracy:
 	python3 dv/accuracy/accuracy.py --jobs 6 --report $(BUILD)/accuracy/report.txt
 
+# the ldpc decoder's bit-true model against floating-point layered decoding, reported in
+# build/accuracy-ldpc/report.txt
+.PHONY: accuracy-ldpc
+accuracy-ldpc:
+	python3 dv/accuracy/ldpc_accuracy.py --jobs 4 --report $(BUILD)/accuracy-ldpc/report.txt
+
 # deliberate one-line rtl faults, each built from its own copy of rtl/ and run against its test
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)

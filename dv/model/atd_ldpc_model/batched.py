@@ -28,7 +28,7 @@ def decode_app(
     offset: int = 1,
     llr_width: int = 8,
 ) -> np.ndarray:
-    # words run along the last axis, so every gather and scatter moves whole rows
+    # one row per codeword position, with the words along the row
     if not 2 <= llr_width <= 8:
         raise ValueError(f"llr_width must be 2 to 8 for 16-bit arithmetic, not {llr_width}")
     channel = np.atleast_2d(np.asarray(channel, dtype=np.int64))
@@ -47,8 +47,8 @@ def decode_app(
             np.clip(q, -limit, limit, out=q)
             flip = (q < 0).view(np.int8)
 
-            # each key holds the magnitude above the entry number, so the smallest key is
-            # min1 with the first entry that holds it, and ties leave min2 equal to min1
+            # a key holds the magnitude above the entry number. The smallest key gives min1 and
+            # the first entry holding it, and a tie leaves min2 equal to min1.
             key = np.abs(q)
             np.minimum(key, cap, out=key)
             key <<= ENTRY_BITS
@@ -96,7 +96,7 @@ def decode_float_app(
     scale: float = 1.0,
     offset: float = 0.0,
 ) -> np.ndarray:
-    # the same operations as decode_float in place, so the values are identical
+    # the operations of decode_float in the same order, done in place to keep every value equal
     if kind not in ("sum_product", "min_sum"):
         raise ValueError(f"kind must be 'sum_product' or 'min_sum', not {kind!r}")
     llrs = np.atleast_2d(np.asarray(llrs, dtype=np.float64))
@@ -121,7 +121,7 @@ def decode_float_app(
                 for value in magnitude:
                     np.minimum(min2, np.maximum(min1, value), out=min2)
                     np.minimum(min1, value, out=min1)
-                # a tied min1 is also min2, so it does not matter which entry is idx
+                # with min1 held twice, min2 equals min1 and the choice of idx has no effect
                 chosen = np.where(magnitude == min1, min2, min1)
                 if scale != 1.0 or offset != 0.0:
                     chosen *= scale
