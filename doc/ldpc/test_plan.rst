@@ -198,6 +198,24 @@ Reserved bits, write strobes, read-only and write-only           ``registers: re
 registers, unlisted and unaligned addresses, CPL_POP when empty
 STRAY, PROF_DONE and CPL against their enables, W1C, STRAY_COUNT ``registers: interrupts_and_strays``             pass
 cleared by a write, STATUS
+The smallest code (nb = 2, mb = 1, kb = 1, E = 2) at Z = 2, 3    ``rules: smallest_code``                         pass
+and LANES with random descriptors and whole soft words
+Bit 7 and bits 31:16 of PROF_DATA and the reserved header bits   ``rules: entry_and_header_ignored_bits``         pass
+set on every write, with a valid profile and rules 6, 7 and 11,
+each header read back through PROF_ADDR[17:16]
+A job finished once its record enters, before the pop: STATUS,   ``rules: unfinished_until_record_enters``        pass
+its profile unlocked and rewritten, its tag pushed again
+TAG_RELEASE of a waiting and of a decoding job's tag, of an      ``rules: tag_release_rules``                     pass
+error job's tag before the input stage takes it, of an idle tag
+A packet without TLAST whose discard ends at a first beat: the   ``rules: discard_ended_by_first_beat``           pass
+next packet at once, after strays, after its own first beat, and
+the packet after next, which loses the next
+First beats whose TID names no queued job, held before the push  ``rules: foreign_first_beats_while_waiting``     pass
+or seen while the job waits, are strays
+A beat taken every cycle for whole packets at Z = 16, 17,        ``rules: input_rate_at_wide_lift``               pass
+LANES - 1 and LANES without puncturing or fillers
+STATUS[4:0] without a job aborted while queued whose record      ``rules: aborted_queued_job_not_counted``        pass
+waits in front of a full completion queue
 ================================================================ ================================================ ===========
 
 Cover points
@@ -258,6 +276,38 @@ builds. Seeds 2, 3, 4 and 6 passed, and at seed 5 only a coverage check of the
 traffic test failed, a test fault since fixed. Seed 7 was stopped for time, and
 seeds 8 to 12 were not run. The random test passed at seeds 1 to 13 at its CI
 length, seeds 2 to 13 on a version before its last fixes.
+
+Accuracy
+--------
+
+``make accuracy-ldpc`` (outside CI) compares the bit-true decoder with
+floating-point layered decoding in the model on the reference code, with BPSK
+over AWGN, 10 iterations and stop off. Random information words are encoded by
+the model's encoder, and bit errors are counted on the information bits. The
+bit-true decoder (L = 8) receives the LLRs 2y/sigma^2 quantized with an LSB of
+1/4, the scale stated in the interface specification (LLRs and modulation),
+with rescale 0. Sum-product and min-sum (scale 1, offset 0) receive the
+unquantized LLRs. The bit-true algorithm and factor are the setting with the
+fewest bit errors at 1.8 dB on 8,000 frames drawn apart from the curves. That
+is normalized min-sum with a = 7 (BER 4.1e-4), ahead of offset min-sum with
+b = 2 (4.3e-4) and a = 6 (5.5e-4). Plain min-sum (a = 8 or b = 0) has 1.6e-2.
+Each decoder runs at each point until it has 100 bit errors in 50 failed
+frames, or 60,000 frames. The Eb/N0 at BER 1e-4 is interpolated on log BER
+between the two points that bracket it, and the run fails when the bit-true
+decoder is more than 0.3 dB behind sum-product or a crossing cannot be
+measured. The decoders are those of ``atd_ldpc_model.batched``, which
+``test_ldpc_model_batched`` shows equal to ``decode`` and ``decode_float``.
+
+=========================== ================== ===========================
+Decoder                     Eb/N0 at BER 1e-4  Bit-true decoder behind it
+=========================== ================== ===========================
+floating-point sum-product  1.831 dB           0.074 dB
+floating-point min-sum      2.321 dB           -0.417 dB
+bit-true, a = 7             1.904 dB
+=========================== ================== ===========================
+
+The run at seed 1 took 14.5 min on four processes, sharing the machine with
+other jobs, and 9.4 min of CPU time.
 
 Findings
 --------
