@@ -246,8 +246,10 @@ gate:
 	  --config layout
 
 # the ldpc decoder's layout build (ATD_CONFIG=ldpc-layout), laid out unit by unit because its
-# top has about twice the cells that a layout here can take
-PNR_LDPC_UNITS ?= atd_ldpc_ctrl atd_ldpc_prof atd_ldpc_app atd_ldpc_out atd_ldpc_in atd_ldpc_regs
+# top has about twice the cells that a layout here can take. The layer processor is at that
+# limit alone, so its read, finalize and write parts are laid out in its place.
+PNR_LDPC_UNITS ?= atd_ldpc_ctrl atd_ldpc_prof atd_ldpc_app atd_ldpc_out atd_ldpc_in \
+  atd_ldpc_lpu_final atd_ldpc_lpu_read atd_ldpc_lpu_write atd_ldpc_regs
 
 .PHONY: pnr-ldpc
 pnr-ldpc: $(addprefix pnr-ldpc-unit-,$(PNR_LDPC_UNITS))
