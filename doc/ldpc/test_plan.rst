@@ -204,7 +204,8 @@ Bit 7 and bits 31:16 of PROF_DATA and the reserved header bits   ``rules: entry_
 set on every write, with a valid profile and rules 6, 7 and 11,
 each header read back through PROF_ADDR[17:16]
 A job finished once its record enters, before the pop: STATUS,   ``rules: unfinished_until_record_enters``        pass
-its profile unlocked and rewritten, its tag pushed again
+its profile unlocked and rewritten, an abort of its tag ignored,
+its tag pushed again
 TAG_RELEASE of a waiting and of a decoding job's tag, of an      ``rules: tag_release_rules``                     pass
 error job's tag before the input stage takes it, of an idle tag
 A packet without TLAST whose discard ends at a first beat: the   ``rules: discard_ended_by_first_beat``           pass
@@ -216,6 +217,9 @@ A beat taken every cycle for whole packets at Z = 16, 17,        ``rules: input_
 LANES - 1 and LANES without puncturing or fillers
 STATUS[4:0] without a job aborted while queued whose record      ``rules: aborted_queued_job_not_counted``        pass
 waits in front of a full completion queue
+The record of a job aborted while loading and the record of a    ``rules: aborted_loading_record_first``          pass
+job with an error behind it, both waiting for room, enter in
+that order after a pop
 ================================================================ ================================================ ===========
 
 Cover points

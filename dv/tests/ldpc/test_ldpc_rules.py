@@ -127,6 +127,7 @@ async def unfinished_until_record_enters(dut):
     if (state >> 9) & 1 or (state >> 2) & 3 != VALID:
         tb._fail(f"profile 1 still locked or not valid with the record unpopped (PROF_STATE {state:#x})")
     await tb.load_profile(1, other)
+    await tb.write(Reg.ABORT, first.tag)
     second = tb.job(1, ebn0_db=2.0, label="same tag, first record unpopped", iter_cap=4, tag=first.tag)
     await tb.submit(second)
     await wait_records(tb, 2)
@@ -335,6 +336,41 @@ async def aborted_queued_job_not_counted(dut):
     tb.hold_input(False)
     for job in (holder, queued[0], queued[2]):
         tb.send(job)
+    await tb.finish()
+
+
+@cocotb.test()
+async def aborted_loading_record_first(dut):
+    tb = await Bench.create(dut, "aborted_loading_record_first", collect=False, cycles=40_000)
+    profile = staircase_profile(np.random.default_rng(99), min(tb.params.lanes, 12), 5, [4, 5, 4])
+    await tb.load_profile(0, profile)
+    errors = [tb.job(0, label=f"error {count}", iter_cap=0) for count in range(16)]
+    for job in errors:
+        await tb.push(job)
+    await wait_records(tb, 16)
+
+    # a job loads two beats, and jobs with errors are queued behind it
+    loading = tb.job(0, ebn0_db=2.5, label="aborted while loading", iter_cap=4)
+    await tb.push(loading)
+    await wait_taken(tb, loading)
+    tb.send(loading.beats[:2])
+    await tb.input_idle()
+    behind = [tb.job(0, label=f"error behind {count}", iter_cap=0) for count in range(3)]
+    for job in behind:
+        await tb.push(job)
+    await ClockCycles(dut.clk_i, 12)
+    await tb.abort(loading, "loading")
+
+    # its record and the first record behind it both wait for room, and the pop lets the
+    # aborted one in first
+    await ClockCycles(dut.clk_i, 40)
+    await tb.expect_reg(Reg.STATUS, 1 << 10 | 16 << 5, 1 << 10 | 0x1F << 5)
+    for _ in range(16 + 1 + len(behind)):
+        await wait_records(tb, 1)
+        tb.check_status(await tb.pop_record())
+    order = [job.label for job in tb.status_order]
+    expected = [job.label for job in (*errors, loading, *behind)]
+    assert order == expected, f"records popped in order {order[15:]}, expected {expected[15:]} after the first 15"
     await tb.finish()
 
 
