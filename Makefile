@@ -144,7 +144,8 @@ regress:
 	done; \
 	if [ -n "$$failed" ]; then echo "failed seeds:$$failed, see $(BUILD)/regress"; exit 1; fi
 
-# line, branch and cover point coverage of the last test runs, in build/coverage/report.txt
+# line, branch and cover point coverage of the last test runs, the turbo decoder's in
+# build/coverage/report.txt and the ldpc decoder's in build/coverage/ldpc/report.txt
 .PHONY: coverage
 coverage:
 	python3 dv/coverage/report.py --build $(BUILD)/coverage

@@ -9,15 +9,22 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[2]
 THRESHOLD = 90.0
 
+# each block has its own file list, exclusions, cover points and report folder
+BLOCKS = {
+    "turbo": ("atd.f", "exclusions.tsv", "cover_points.tsv", "."),
+    "ldpc": ("atd_ldpc.f", "ldpc_exclusions.tsv", "ldpc_cover_points.tsv", "ldpc"),
+}
+
 
 def read_tsv(path):
     with open(path, newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def rtl_files(root):
+def rtl_files(root, filelist):
     files = []
-    for line in (root / "rtl" / "atd.f").read_text().splitlines():
+    path = root / "rtl" / filelist
+    for line in path.read_text().splitlines() if path.exists() else []:
         line = line.split("//")[0].strip()
         if line and not line.startswith("+"):
             files.append(line)
@@ -48,30 +55,67 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def source_files(path, root):
+    names = set()
+    for fields, _ in read_points(path):
+        name = Path(fields["f"]).resolve()
+        if name.is_relative_to(root):
+            names.add(str(name.relative_to(root)))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", type=Path, default=REPO, help="tree whose rtl/ was simulated")
     parser.add_argument("--build", type=Path, default=REPO / "build" / "coverage")
+    parser.add_argument("--block", choices=[*BLOCKS, "all"], default="all")
     args = parser.parse_args()
     root = args.root.resolve()
     build = args.build.resolve()
+    blocks = list(BLOCKS) if args.block == "all" else [args.block]
+
+    # a data file belongs to every block whose file list holds all of its listed files, so the
+    # unit benches of shared files count for both
+    dats = sorted((build / "dat").glob("*.dat"))
+    lists = {block: set(rtl_files(root, BLOCKS[block][0])) for block in BLOCKS}
+    listed = set().union(*lists.values())
+    data = {block: [] for block in BLOCKS}
+    for dat in dats:
+        names = source_files(dat, root) & listed
+        for block, files in lists.items():
+            if names and names <= files:
+                data[block].append(dat)
+
+    failed = False
+    for block in blocks:
+        errors = report(block, root, build, data[block])
+        print("\n".join(errors or ["pass"]), "\n")
+        failed |= bool(errors)
+    return 1 if failed else 0
+
+
+def report(block, root, build, dats):
+    filelist, exclusion_file, point_file, folder = BLOCKS[block]
+    out_dir = build / folder
     errors = []
 
     # inputs
-    dats = sorted((build / "dat").glob("*.dat"))
+    files = rtl_files(root, filelist)
+    if not files:
+        return [f"rtl/{filelist} is missing or lists no files"]
     if not dats:
-        sys.exit(f"no coverage data in {build / 'dat'}, run the tests first")
-    files = rtl_files(root)
+        return [f"no coverage data of rtl/{filelist} in {build / 'dat'}, run the tests first"]
     newest_rtl = max((root / name).stat().st_mtime for name in files)
     stale = [dat.name for dat in dats if dat.stat().st_mtime < newest_rtl]
     if stale:
         errors.append(f"{len(stale)} coverage files are older than the rtl, e.g. {stale[0]}")
-    exclusions = read_tsv(REPO / "dv" / "coverage" / "exclusions.tsv")
-    cover_points = read_tsv(REPO / "dv" / "coverage" / "cover_points.tsv")
+    exclusions = read_tsv(REPO / "dv" / "coverage" / exclusion_file)
+    cover_points = read_tsv(REPO / "dv" / "coverage" / point_file)
 
-    merged = build / "merged.dat"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    merged = out_dir / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, dats)], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), "--annotate-min",
+    subprocess.run(["verilator_coverage", "--annotate", str(out_dir / "annotated"), "--annotate-min",
                     "1", str(merged)], check=True, stdout=subprocess.DEVNULL)
 
     # points of the same source location are summed over parameter sets and instances
@@ -124,7 +168,7 @@ def main():
         if not lines & used[name]:
             errors.append(f"exclusion {name}:{min(lines)} matches no coverage point")
 
-    out = ["Code coverage of rtl/atd.f", f"{len(dats)} coverage files in {build / 'dat'}", ""]
+    out = [f"Code coverage of rtl/{filelist}", f"{len(dats)} coverage files in {build / 'dat'}", ""]
     out.append(f"{'file or unit':40} {'lines':>19} {'branches':>19}")
     tallies = {}
     for name in files:
@@ -170,10 +214,10 @@ def main():
     # random initial state can drive a defensive default before the first reset
     out += ["", "Excluded but reached", *reached]
     out += ["", "Result: " + ("pass" if not errors else "fail"), *errors]
-    (build / "report.txt").write_text("\n".join(out) + "\n")
+    (out_dir / "report.txt").write_text("\n".join(out) + "\n")
     print("\n".join(out[: out.index("Cover points")]))
-    print("\n".join(errors or ["pass"]), f"\nreport in {build / 'report.txt'}")
-    return 1 if errors else 0
+    print(f"report in {out_dir / 'report.txt'}")
+    return errors
 
 
 if __name__ == "__main__":

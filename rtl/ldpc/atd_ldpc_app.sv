@@ -188,4 +188,9 @@ module atd_ldpc_app
 
   `ATD_ASSERT(NoCancelAndDone, !(load_cancel_i && load_done_i), clk_i, rst_ni)
 
+  `ATD_COVER(BothBuffersBusy, buf_free_o == '0, clk_i, rst_ni)
+  `ATD_COVER(LoadCancelled, load_cancel_i, clk_i, rst_ni)
+  `ATD_COVER(DrainBesideDecode, drain_re_i && lpu_re_i, clk_i, rst_ni)
+  `ATD_COVER(LoadBesideDrain, load_we_i && drain_re_i, clk_i, rst_ni)
+
 endmodule

@@ -564,4 +564,23 @@ module atd_ldpc_ctrl
   `ATD_ASSERT(WholeIterationIssued, decide |-> issued_q == job_q.job.hdr.entries, clk_i, rst_ni)
 `endif
 
+  `ATD_COVER(HazardWait, state_q == StRun && head_valid && hazard && !abort_hit, clk_i, rst_ni)
+  `ATD_COVER(QFifoFullWait, issue_window && head_valid && !hazard && !inflight_room, clk_i, rst_ni)
+  `ATD_COVER(FinalQueueWait,
+             issue_window && head_valid && head_first && !hazard && inflight_room && !pending_room,
+             clk_i, rst_ni)
+  `ATD_COVER(IterationDrain, state_q == StDrain && !run_out, clk_i, rst_ni)
+  `ATD_COVER(NextIterationAtDecision, decide && !final_now && pass, clk_i, rst_ni)
+  `ATD_COVER(EarlyStop, decide && final_now && iter_next != job_q.job.desc.iter_cap, clk_i, rst_ni)
+  `ATD_COVER(AbortAtHandover, accept && abort_in && loaded_i.job.error == ErrNone, clk_i, rst_ni)
+  `ATD_COVER(AbortAtStart, state_q == StStart && abort_hit, clk_i, rst_ni)
+  `ATD_COVER(AbortWhileRunning, state_q == StRun && abort_hit, clk_i, rst_ni)
+  `ATD_COVER(AbortWhileDraining, state_q == StDrain && abort_hit, clk_i, rst_ni)
+  `ATD_COVER(AbortAtDecision, abort_hit && decide, clk_i, rst_ni)
+  `ATD_COVER(AbortAtFinalDecision,
+             abort_valid_i && abort_tag_i == job_q.job.desc.tag && decide && final_now, clk_i,
+             rst_ni)
+  `ATD_COVER(AbortRunOut, state_q == StAbort && !run_out, clk_i, rst_ni)
+  `ATD_COVER(DoneWaits, state_q == StEnd && !done_load, clk_i, rst_ni)
+
 endmodule

@@ -215,4 +215,7 @@ module atd_ldpc_lpu
   `ATD_ASSERT(NoAppWriteWhileSuppressed, suppress_i |-> !app_we_o, clk_i, rst_ni)
   `ATD_ASSERT(ConfigStableWhileBusy, in_flight_q != '0 |-> $stable(cfg_i), clk_i, rst_ni)
 
+  `ATD_COVER(QFifoFull, 32'(in_flight_q) == QFifoDepth, clk_i, rst_ni)
+  `ATD_COVER(SuppressedRetire, suppress_i && retire_valid_o, clk_i, rst_ni)
+
 endmodule

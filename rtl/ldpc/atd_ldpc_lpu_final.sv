@@ -227,4 +227,7 @@ module atd_ldpc_lpu_final
   `ATD_ASSERT(DegreeLegal, done_valid_i |-> done_degree_i != '0 && 32'(done_degree_i) <= MaxDegree,
               clk_i, rst_ni)
 
+  `ATD_COVER(FinalQueueFull, 32'(fill_q) == FinalDepth, clk_i, rst_ni)
+  `ATD_COVER(RecordWaits, record_valid_o && !record_ready_i, clk_i, rst_ni)
+
 endmodule

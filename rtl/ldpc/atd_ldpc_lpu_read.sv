@@ -283,4 +283,7 @@ module atd_ldpc_lpu_read
               clk_i, rst_ni)
   `ATD_ASSERT(LayerClosedOnce, done_q |-> !$past(done_q), clk_i, rst_ni)
 
+  `ATD_COVER(AbortClosesLayer, close, clk_i, rst_ni)
+  `ATD_COVER(LayerOfMaxDegree, done_q && 32'(degree_q) == MaxDegree, clk_i, rst_ni)
+
 endmodule

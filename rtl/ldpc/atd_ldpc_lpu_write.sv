@@ -283,4 +283,8 @@ module atd_ldpc_lpu_write
   `ATD_ASSERT(WritePositionsInOrder, take_q |-> head_meta_q.position == '0, clk_i, rst_ni)
   `ATD_ASSERT(NoWriteWhileSuppressed, suppress_i |-> !app_we_o, clk_i, rst_ni)
 
+  `ATD_COVER(LayerWaitsForWrites, record_valid_i && !record_ready_o, clk_i, rst_ni)
+  `ATD_COVER(LayersBackToBack, take && w0_valid, clk_i, rst_ni)
+  `ATD_COVER(SuppressedWrite, valid_q[3] && suppress_i, clk_i, rst_ni)
+
 endmodule

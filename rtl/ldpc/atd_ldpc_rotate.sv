@@ -130,4 +130,8 @@ module atd_ldpc_rotate
               rst_ni)
   `ATD_ASSERT(ShiftBelowLift, shift_valid_i |-> LiftWidth'(shift_i) < lift_i, clk_i, rst_ni)
 
+  `ATD_COVER(ZeroShift, shift_valid_i && shift_i == '0, clk_i, rst_ni)
+  `ATD_COVER(LastShift, shift_valid_i && LiftWidth'(shift_i) == lift_i - 1'b1, clk_i, rst_ni)
+  `ATD_COVER(WrapBelowLanes, shift_valid_i && shift_i != '0 && 32'(lift_i) < Lanes, clk_i, rst_ni)
+
 endmodule
