@@ -248,18 +248,25 @@ gate:
 
 # the ldpc decoder's layout build (ATD_CONFIG=ldpc-layout), laid out unit by unit because its
 # top has about twice the cells that a layout here can take. The layer processor is at that
-# limit alone, so its read, finalize and write parts are laid out in its place.
+# limit alone, so its read, finalize and write parts are laid out in its place. gate-ldpc
+# then simulates the whole top's netlist from x in Icarus.
 PNR_LDPC_UNITS ?= atd_ldpc_ctrl atd_ldpc_prof atd_ldpc_app atd_ldpc_out atd_ldpc_in \
   atd_ldpc_lpu_final atd_ldpc_lpu_read atd_ldpc_lpu_write atd_ldpc_regs
 
-.PHONY: pnr-ldpc
-pnr-ldpc: $(addprefix pnr-ldpc-unit-,$(PNR_LDPC_UNITS))
+.PHONY: pnr-ldpc gate-ldpc
+pnr-ldpc: $(addprefix pnr-ldpc-unit-,$(PNR_LDPC_UNITS)) gate-ldpc
 
 pnr-ldpc-unit-%:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
 	TMPDIR=/tmp $(PNR) ATD_CONFIG=ldpc-layout DESIGN_NAME=$*
 	$(PNR) ATD_CONFIG=ldpc-layout DESIGN_NAME=$* run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
 	  RUN_LOG_NAME_STEM=pnr_report
+
+gate-ldpc:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
+	TMPDIR=/tmp $(PNR) ATD_CONFIG=ldpc-layout synth
+	python3 syn/gate_ldpc_test.py --config ldpc-layout \
+	  --netlist $(PNR_HOME)/results/asap7/atd_ldpc_top/ldpc-layout/1_2_yosys.v --build $(BUILD)/gate
 
 clean:
 	rm -rf $(BUILD)
