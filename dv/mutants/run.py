@@ -60,7 +60,7 @@ def classify(returncode, output):
         return SURVIVED
     if re.search(r"Exiting due to|make(\[\d+\])?: \*\*\*", output):
         return BUILD_ERROR
-    if returncode != 1 or re.search(r"ModuleNotFoundError|ImportError|ERROR collecting", output):
+    if returncode != 1 or re.search(r"ModuleNotFoundError|ImportError|ERROR collecting|ran no cocotb test", output):
         return BROKEN
     return KILLED
 
@@ -104,7 +104,14 @@ def run_row(row, timeout, reasons):
     env.setdefault("COCOTB_RANDOM_SEED", "1")
     env.setdefault("PYTHONHASHSEED", "0")
     env.setdefault("PYTHONDONTWRITEBYTECODE", "1")
-    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", *test.split()]
+
+    # leading NAME=value words go into the environment, so that COCOTB_TEST_FILTER=name runs
+    # one cocotb test of the module
+    words = test.split()
+    while words and re.fullmatch(r"[A-Z][A-Z0-9_]*=\S*", words[0]):
+        name, value = words.pop(0).split("=", 1)
+        env[name] = value
+    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", *words]
     log = root / "run.log"
     with log.open("w") as out:
         process = subprocess.Popen(
