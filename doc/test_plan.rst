@@ -512,7 +512,12 @@ serves every test that uses its parameters and defines. Every top-level module
 of one parameter set runs on one build of ``atd_top``, as described above. The
 review tests of the extrinsic memories (``test_atd_xmem_review``) run in the
 same simulation as ``test_atd_xmem`` at two and eight engines, after its own
-tests, where each module had a build of its own before.
+tests, where each module had a build of its own before. The RAM wrapper tests
+(``test_ram_wrappers``) place every size of one variant side by side in a
+testbench that the test writes into its build folder, and ``sel_i`` picks the
+wrapper under test. The flop variant and the macro variant, which also holds
+the engine's array sizes, therefore take one build each instead of one build
+for every size, 39 in all.
 
 ``dv/common/runner.py`` builds every model through one Verilator runner. The
 runtime objects (``verilated.o`` and the rest) are the same for every model
