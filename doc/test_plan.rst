@@ -517,7 +517,10 @@ tests, where each module had a build of its own before. The RAM wrapper tests
 testbench that the test writes into its build folder, and ``sel_i`` picks the
 wrapper under test. The flop variant and the macro variant, which also holds
 the engine's array sizes, therefore take one build each instead of one build
-for every size, 39 in all.
+for every size, 39 in all. The FIFO and arbiter tests (``test_atd_fifo``,
+``test_atd_rr_arb``) run all their sizes at once in the same way, each
+instance on its own ports of a generated wrapper, in one build each instead of
+five and four.
 
 ``dv/common/runner.py`` builds every model through one Verilator runner. The
 runtime objects (``verilated.o`` and the rest) are the same for every model
