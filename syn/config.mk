@@ -32,9 +32,6 @@ ATD_DESIGN := atd_ldpc_top
 ATD_PARAMS := LANES 96 LLR_WIDTH 8
 ATD_UNIT_PARAMS :=
 ATD_SOURCES := rtl/atd_ldpc.f
-# the layer processor's finalize queue keeps two check records (2 x 2,117 bits) in flops,
-# which the flow's default limit of 4,096 bits refuses
-export SYNTH_MEMORY_MAX_BITS = 6144
 else ifeq ($(ATD_CONFIG),ldpc-layout)
 ATD_DESIGN := atd_ldpc_top
 ATD_PARAMS := LANES 32 LLR_WIDTH 5

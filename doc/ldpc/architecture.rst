@@ -610,7 +610,8 @@ Q FIFO              64 x ``LANES`` x (L + 3)           Q and the hard decision o
                                                        column, shift and position
                                                        in flops
 finalize queue      2 records                          finalized layers waiting
-                                                       for the write side
+                                                       for the write side, a packed
+                                                       array in flops
 write-side record   1 record                           the layer being written
 =================== ================================== ============================
 

@@ -62,8 +62,8 @@ module atd_ldpc_lpu_final
   // scaling
   check_t [Lanes-1:0] scaled;
 
-  // finalize queue
-  slot_t slot_q[FinalDepth];
+  // finalize queue, packed so that synthesis infers no memory for it
+  slot_t [FinalDepth-1:0] slot_q;
   logic [SlotWidth-1:0] wr_slot_q;
   logic [SlotWidth-1:0] rd_slot_q;
   logic [FillWidth-1:0] fill_q;
