@@ -220,6 +220,9 @@ waits in front of a full completion queue
 The record of a job aborted while loading and the record of a    ``rules: aborted_loading_record_first``          pass
 job with an error behind it, both waiting for room, enter in
 that order after a pop
+A profile locked by a queued job with a configuration error and  ``rules: locks_whatever_the_outcome``            pass
+by a job aborted while queued until their records enter, a
+profile never written failing rule 1 from its cleared header
 ================================================================ ================================================ ===========
 
 Cover points

@@ -374,6 +374,68 @@ async def aborted_loading_record_first(dut):
     await tb.finish()
 
 
+@cocotb.test()
+async def locks_whatever_the_outcome(dut):
+    tb = await Bench.create(dut, "locks_whatever_the_outcome", collect=False, cycles=40_000)
+    profile = staircase_profile(np.random.default_rng(100), min(tb.params.lanes, 12), 5, [4, 5, 4])
+    await tb.load_profile(0, profile)
+    await tb.load_profile(1, profile)
+
+    # a profile never written since reset fails on its cleared header
+    tb.profiles[3] = Profile(0, 0, 0, 0, [], 0)
+    await tb.wait_verdict(3, await tb.start_validation(3))
+
+    async def locked(expected, when):
+        state = await tb.read(Reg.PROF_STATE)
+        if bool((state >> 9) & 1) != expected:
+            tb._fail(f"profile 1 {'not ' if expected else ''}locked {when} (PROF_STATE {state:#x})")
+        await tb.write(Reg.PROF_ADDR, 1 << 16)
+        await tb.write(Reg.PROF_HDR1, profile.entry_count, error=expected)
+        if not expected:
+            await tb.wait_verdict(1, await tb.start_validation(1))
+
+    # a job with a configuration error on a valid profile locks it until its record enters
+    tb.hold_input()
+    holder = tb.job(0, ebn0_db=2.5, label="holder", iter_cap=4)
+    error = tb.job(1, label="configuration error", iter_cap=0)
+    await tb.push(holder)
+    await tb.push(error)
+    await locked(True, "while its job with an error is queued")
+    await tb.write(Reg.PROF_VALIDATE, 1, error=True)
+    tb.send(holder)
+    tb.hold_input(False)
+    await wait_records(tb, 2)
+    await locked(False, "once the record of its job with an error entered")
+
+    # so does a job aborted while queued, while its record waits for room
+    fillers = [tb.job(0, label=f"error {count}", iter_cap=0) for count in range(14)]
+    for job in fillers:
+        await tb.push(job)
+    await wait_records(tb, 16)
+    tb.hold_input()
+    waiting = tb.job(0, ebn0_db=2.5, label="waiting", iter_cap=4)
+    aborted = tb.job(1, ebn0_db=2.5, label="aborted while queued", iter_cap=4)
+    await tb.push(waiting)
+    await tb.push(aborted)
+    await tb.abort(aborted, "queued")
+    await ClockCycles(dut.clk_i, 8)
+    await locked(True, "while the record of its aborted job waits for room")
+    tb.check_status(await tb.pop_record())
+    await ClockCycles(dut.clk_i, 8)
+    await locked(False, "once the record of its aborted job entered")
+
+    for _ in range(16):
+        await wait_records(tb, 1)
+        tb.check_status(await tb.pop_record())
+    order = [job.label for job in tb.status_order]
+    expected = [job.label for job in (holder, error, *fillers, aborted)]
+    assert order == expected, f"records popped in order {order}, expected {expected}"
+    tb.start_status_collector()
+    tb.hold_input(False)
+    tb.send(waiting)
+    await tb.finish()
+
+
 @pytest.mark.parametrize("parameters", BUILDS, ids=build_id)
 def test_ldpc_rules(parameters):
     run_ldpc(__file__, parameters)
