@@ -81,6 +81,11 @@ rows pass, and a survivor, a build error, a time-out or a row that was not
 applied fails, so the target fails on any of them. ``--only M04,M27`` and
 ``--units siso,xmem`` select rows.
 
+A test can begin with ``NAME=value`` words, which the script puts into the
+environment of the run. ``COCOTB_TEST_FILTER=<name>`` then runs one cocotb
+test of the module, which the rows of ``top_mutants`` use to run only the test
+written for them.
+
 The column ``test_after_review`` holds the outcome of the review of a
 survivor. It can name the pytest node of a new test, which is then run instead
 of the original one, ``eqy:<module>`` for an equivalence proof, or ``waived``.
@@ -92,7 +97,9 @@ copy as gate with ``read_slang -D SYNTHESIS``, both at the module's default
 parameters, and runs eqy with the ``sby`` strategy (smtbmc with yices, depth
 5). The ``sat`` strategy is not used, because in a trial it reported a
 deliberately different comparison in ``atd_ext_out`` as equivalent, where the
-``sby`` strategy found the difference.
+``sby`` strategy found the difference. ``eqy:<module> whole`` proves the
+module as one partition. Without it eqy cuts the module at every matched net
+and runs the solver once for each partition, 327 times for ``atd_ext_out``.
 
 Results
 -------
@@ -121,10 +128,10 @@ M09   siso  datapath index    killed       removed      none
 M10   siso  datapath zero     killed       killed       ``atd_siso[2-64-8-1024]``
 M11   siso  control  logic    killed       killed       ``atd_siso[2-64-8-1024]``
 M12   siso  control  gt       survived     equivalent   eqy on ``atd_ext_out``
-M13   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
-M14   siso  control  zero     killed       killed       ``atd_siso[2-64-8-1024]``
+M13   siso  datapath eq       killed       killed       ``atd_siso[1-16-5-2048]``
+M14   siso  control  zero     killed       killed       ``atd_siso[1-16-5-2048]``
 M15   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
-M16   siso  datapath zero     killed       killed       ``atd_siso[2-64-8-1024]``
+M16   siso  datapath zero     killed       killed       ``atd_siso[1-16-5-2048]``
 M17   xmem  datapath zero     build error  removed      none
 M18   xmem  control  arith    killed       killed       ``atd_xmem[2-48-1024]``
 M19   ctrl  datapath zero     survived     killed       ``top_mutants``
@@ -142,12 +149,21 @@ M30   regs  control  zero     killed       killed       ``top_registers``
 M31   out   control  zero     killed       killed       ``top_stopping``
 M32   xmem  datapath zero     killed       killed       ``atd_xmem[2-48-1024]``
 M33   regs  control  logic    killed       killed       ``top_registers``
-M34   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
+M34   siso  datapath eq       killed       killed       ``atd_siso[1-16-5-2048]``
 ===== ===== ======== ======== ============ ============ ===========================
 
 Names starting with ``top_`` are ``dv/tests/top/test_<name>.py`` at
 ``NUM_ENGINES`` = 1. ``atd_siso`` and ``atd_xmem`` are the unit testbenches in
 ``dv/tests/siso`` and ``dv/tests/xmem`` with their parameters in brackets.
+
+Each row runs the cheapest test known to kill it. The engine rows were drawn
+against ``atd_siso[2-64-8-1024]``, and M13, M14, M16 and M34 are also killed
+by the one-engine build ``atd_siso[1-16-5-2048]``, which compiles in about half
+the time. M10, M11 and M15 survive at one engine, because their lines only act
+between neighbouring engines, so they keep the two-engine build. The rows of
+``top_mutants`` run only the cocotb test written for them:
+``abort_after_last_beat`` (M04), ``crc_with_short_last_unit`` (M19, M20, M26),
+``abort_at_half_end`` (M22) and ``abort_waiting_jobs`` (M27).
 
 Survivors
 ---------
@@ -217,3 +233,26 @@ those changes ``make mutants`` took 44 CPU-minutes and 22.5 min of wall time on
 two cores (``taskset -c 0,1``, two rows at a time): 70 to 90 s per top-level
 row, 73 to 132 s per engine row, 17 s per memory row and about 500 s for M12,
 whose eqy run starts four solvers at once on the two cores.
+
+The rows whose test changed were run again one at a time on each of three
+cores under a load average of 30 to 50. The figures before are those of the
+two-core run above, and the ones after include the copy of ``rtl/``.
+
+===== ================================= ================ ===============
+Id    Test                              CPU time before  CPU time after
+===== ================================= ================ ===============
+M04   ``abort_after_last_beat``         89 s             65 s
+M12   eqy on ``atd_ext_out``, whole     480 s            115 s
+M13   ``atd_siso[1-16-5-2048]``         73 s             42 s
+M14   ``atd_siso[1-16-5-2048]``         75 s             44 s
+M16   ``atd_siso[1-16-5-2048]``         83 s             51 s
+M19   ``crc_with_short_last_unit``      89 s             64 s
+M20   ``crc_with_short_last_unit``      88 s             72 s
+M22   ``abort_at_half_end``             89 s             71 s
+M26   ``crc_with_short_last_unit``      78 s             68 s
+M27   ``abort_waiting_jobs``            78 s             71 s
+M34   ``atd_siso[1-16-5-2048]``         79 s             49 s
+===== ================================= ================ ===============
+
+Together they save about 10 CPU-minutes, which brings the table to about 34
+CPU-minutes.

@@ -65,7 +65,7 @@ def classify(returncode, output):
     return KILLED
 
 
-def prove(row, root, module, timeout):
+def prove(row, root, module, timeout, whole=False):
     # gold is the repository, gate the mutated copy, both read with the same file list
     def script(base):
         filelist = "atd_ldpc.f" if row["file"].startswith("rtl/ldpc/") else "atd.f"
@@ -73,10 +73,13 @@ def prove(row, root, module, timeout):
         files = " ".join(str(base / line) for line in listed if line and not line.startswith("+"))
         return f"read_slang -D SYNTHESIS -I {base}/rtl/include {files} --top {module}\nprep -top {module}\n"
 
+    # a whole module is one partition, where eqy would otherwise run the solver once for each
+    # matched net, a few hundred times for a small module
+    collect = "\n[collect *]\ngroup *\n" if whole else ""
     config = root / f"{row['id']}.eqy"
     config.write_text(
         f"[gold]\n{script(REPO)}\n[gate]\n{script(root)}\n"
-        "[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n"
+        f"[strategy sby]\nuse sby\nengine smtbmc yices\ndepth 5\n{collect}"
     )
     if shutil.which("eqy") is None:
         return BROKEN
@@ -98,7 +101,9 @@ def run_row(row, timeout, reasons):
     if test == WAIVED:
         return row, test, WAIVED if row["id"] in reasons else BROKEN, 0.0
     if test.startswith("eqy:"):
-        return row, test, prove(row, root, test.removeprefix("eqy:"), timeout), time.monotonic() - start
+        module, *options = test.removeprefix("eqy:").split()
+        result = prove(row, root, module, timeout, whole="whole" in options)
+        return row, test, result, time.monotonic() - start
 
     env = dict(os.environ, ATD_RTL_ROOT=str(root), ATD_COVERAGE="0", PYTHONPATH=str(REPO))
     env.setdefault("COCOTB_RANDOM_SEED", "1")
