@@ -133,7 +133,7 @@ M14   siso  control  zero     killed       killed       ``atd_siso[1-16-5-2048]`
 M15   siso  datapath eq       killed       killed       ``atd_siso[2-64-8-1024]``
 M16   siso  datapath zero     killed       killed       ``atd_siso[1-16-5-2048]``
 M17   xmem  datapath zero     build error  removed      none
-M18   xmem  control  arith    killed       killed       ``atd_xmem[2-48-1024]``
+M18   xmem  control  arith    killed       killed       ``atd_xmem[1-32-512]``
 M19   ctrl  datapath zero     survived     killed       ``top_mutants``
 M20   ctrl  datapath zero     survived     killed       ``top_mutants``
 M21   ctrl  control  eq       killed       killed       ``top_stopping``
@@ -147,7 +147,7 @@ M28   regs  datapath const    killed       killed       ``top_registers``
 M29   regs  control  zero     survived     removed      none
 M30   regs  control  zero     killed       killed       ``top_registers``
 M31   out   control  zero     killed       killed       ``top_stopping``
-M32   xmem  datapath zero     killed       killed       ``atd_xmem[2-48-1024]``
+M32   xmem  datapath zero     killed       killed       ``atd_xmem[1-32-512]``
 M33   regs  control  logic    killed       killed       ``top_registers``
 M34   siso  datapath eq       killed       killed       ``atd_siso[1-16-5-2048]``
 ===== ===== ======== ======== ============ ============ ===========================
@@ -160,7 +160,8 @@ Each row runs the cheapest test known to kill it. The engine rows were drawn
 against ``atd_siso[2-64-8-1024]``, and M13, M14, M16 and M34 are also killed
 by the one-engine build ``atd_siso[1-16-5-2048]``, which compiles in about half
 the time. M10, M11 and M15 survive at one engine, because their lines only act
-between neighbouring engines, so they keep the two-engine build. The rows of
+between neighbouring engines, so they keep the two-engine build. M18 and M32
+are killed by the smallest memory build, ``atd_xmem[1-32-512]``. The rows of
 ``top_mutants`` run only the cocotb test written for them:
 ``abort_after_last_beat`` (M04), ``crc_with_short_last_unit`` (M19, M20, M26),
 ``abort_at_half_end`` (M22) and ``abort_waiting_jobs`` (M27).
@@ -246,11 +247,13 @@ M12   eqy on ``atd_ext_out``, whole     480 s            115 s
 M13   ``atd_siso[1-16-5-2048]``         73 s             42 s
 M14   ``atd_siso[1-16-5-2048]``         75 s             44 s
 M16   ``atd_siso[1-16-5-2048]``         83 s             51 s
+M18   ``atd_xmem[1-32-512]``            17 s             13 s
 M19   ``crc_with_short_last_unit``      89 s             64 s
 M20   ``crc_with_short_last_unit``      88 s             72 s
 M22   ``abort_at_half_end``             89 s             71 s
 M26   ``crc_with_short_last_unit``      78 s             68 s
 M27   ``abort_waiting_jobs``            78 s             71 s
+M32   ``atd_xmem[1-32-512]``            16 s             12 s
 M34   ``atd_siso[1-16-5-2048]``         79 s             49 s
 ===== ================================= ================ ===============
 
