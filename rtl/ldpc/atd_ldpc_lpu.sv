@@ -215,6 +215,90 @@ module atd_ldpc_lpu
   `ATD_ASSERT(NoAppWriteWhileSuppressed, suppress_i |-> !app_we_o, clk_i, rst_ni)
   `ATD_ASSERT(ConfigStableWhileBusy, in_flight_q != '0 |-> $stable(cfg_i), clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // columns in issue order and layer counts, to tie each write to its issue
+  localparam int unsigned IssuedAddrWidth = $clog2(QFifoDepth);
+  localparam int unsigned CloseRetireWait = 8;
+
+  column_t issued_column_q[QFifoDepth];
+  logic [QFifoDepth-1:0] issued_first_q;
+  logic [IssuedAddrWidth-1:0] issued_head_q;
+  logic [IssuedAddrWidth-1:0] issued_tail_q;
+  logic open_layer_q;
+  logic layer_close;
+  logic retire_first;
+  logic [$clog2(QFifoDepth+1):0] layers_closed_q;
+  logic [$clog2(QFifoDepth+1):0] layers_unchecked_q;
+  logic [$clog2(QFifoDepth+1):0] layers_written_q;
+  logic [QFifoDepth-1:0] issued_closes_q;
+  logic [$clog2(QFifoDepth+1):0] closes_in_flight_q;
+  logic [3:0] retire_wait_q;
+
+  assign layer_close = issue_valid_i ? issue_i.last : suppress_i && open_layer_q;
+  assign retire_first = retire_valid_o && issued_first_q[issued_head_q];
+
+  // a layer closed by suppress ends with its last issued entry, which cannot have retired
+  always_ff @(posedge clk_i) begin
+    if (issue_valid_i) begin
+      issued_column_q[issued_tail_q] <= issue_i.column;
+      issued_first_q[issued_tail_q]  <= issue_i.first;
+      issued_closes_q[issued_tail_q] <= issue_i.last;
+    end else if (layer_close) begin
+      issued_closes_q[issued_tail_q-1'b1] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_head_q <= '0;
+      issued_tail_q <= '0;
+      open_layer_q <= 1'b0;
+      layers_closed_q <= '0;
+      layers_unchecked_q <= '0;
+      layers_written_q <= '0;
+      closes_in_flight_q <= '0;
+      retire_wait_q <= '0;
+    end else begin
+      if (issue_valid_i) begin
+        issued_tail_q <= issued_tail_q + 1'b1;
+        open_layer_q  <= !issue_i.last;
+      end else if (layer_close) begin
+        open_layer_q <= 1'b0;
+      end
+      if (retire_valid_o) begin
+        issued_head_q <= issued_head_q + 1'b1;
+      end
+      layers_closed_q <= layers_closed_q + $bits(layers_closed_q)'(layer_close) -
+          $bits(layers_closed_q)'(layer_write_o);
+      layers_unchecked_q <= layers_unchecked_q + $bits(layers_unchecked_q)'(layer_close) -
+          $bits(layers_unchecked_q)'(check_valid_o);
+      layers_written_q <= layers_written_q + $bits(layers_written_q)'(layer_write_o) -
+          $bits(layers_written_q)'(retire_first);
+      closes_in_flight_q <= closes_in_flight_q + $bits(closes_in_flight_q)'(layer_close) -
+          $bits(closes_in_flight_q)'(retire_valid_o && issued_closes_q[issued_head_q]);
+      if (closes_in_flight_q == '0 || retire_valid_o) begin
+        retire_wait_q <= '0;
+      end else if (retire_wait_q != '1) begin
+        retire_wait_q <= retire_wait_q + 1'b1;
+      end
+    end
+  end
+`endif
+
+  `ATD_ASSERT(ReadOnlyAtIssue, app_re_o == issue_valid_i, clk_i, rst_ni)
+  `ATD_ASSERT(ReadOfIssuedColumn, issue_valid_i |-> app_raddr_o == app_addr_t'(issue_i.column),
+              clk_i, rst_ni)
+  `ATD_ASSERT(RetireInIssueOrder,
+              retire_valid_o |-> in_flight_q != '0 && retire_column_o == issued_column_q[issued_head_q],
+              clk_i, rst_ni)
+  `ATD_ASSERT(WriteAtRetire, app_we_o == (retire_valid_o && !suppress_i), clk_i, rst_ni)
+  `ATD_ASSERT(WriteOfRetiredColumn, app_we_o |-> app_waddr_o == app_addr_t'(retire_column_o), clk_i,
+              rst_ni)
+  `ATD_ASSERT(LayerWriteOfClosedLayer, layer_write_o |-> layers_closed_q != '0, clk_i, rst_ni)
+  `ATD_ASSERT(CheckOfClosedLayer, check_valid_o |-> layers_unchecked_q != '0, clk_i, rst_ni)
+  `ATD_ASSERT(RetireAfterLayerWrite, retire_first |-> layers_written_q != '0, clk_i, rst_ni)
+  `ATD_ASSERT(RetireAfterLayerClose, 32'(retire_wait_q) <= CloseRetireWait, clk_i, rst_ni)
+
   `ATD_COVER(QFifoFull, 32'(in_flight_q) == QFifoDepth, clk_i, rst_ni)
   `ATD_COVER(SuppressedRetire, suppress_i && retire_valid_o, clk_i, rst_ni)
 

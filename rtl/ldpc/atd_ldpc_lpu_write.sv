@@ -283,6 +283,38 @@ module atd_ldpc_lpu_write
   `ATD_ASSERT(WritePositionsInOrder, take_q |-> head_meta_q.position == '0, clk_i, rst_ni)
   `ATD_ASSERT(NoWriteWhileSuppressed, suppress_i |-> !app_we_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // rotation reference: lift and shift of w0, word of w1, compared in w3
+  logic [LiftWidth-1:0] rotation_lift_q[1:3];
+  shift_t rotation_shift_q[1:3];
+  app_t [Lanes-1:0] rotation_word_q[2:3];
+  logic [Lanes-1:0][AppWidth-1:0] rotation_expected;
+
+  always_ff @(posedge clk_i) begin
+    rotation_lift_q[1] <= lift_i;
+    rotation_shift_q[1] <= back_shift;
+    for (int unsigned s = 2; s <= 3; s++) begin
+      rotation_lift_q[s]  <= rotation_lift_q[s-1];
+      rotation_shift_q[s] <= rotation_shift_q[s-1];
+    end
+    rotation_word_q[2] <= new_q;
+    rotation_word_q[3] <= rotation_word_q[2];
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < Lanes; r++) begin
+      int unsigned source;
+      source = r + 32'(rotation_shift_q[3]);
+      if (source >= 32'(rotation_lift_q[3])) begin
+        source = source - 32'(rotation_lift_q[3]);
+      end
+      rotation_expected[r] = r < 32'(rotation_lift_q[3]) ? rotation_word_q[3][source] : '0;
+    end
+  end
+`endif
+
+  `ATD_ASSERT(WriteRotation, valid_q[3] |-> rotated == rotation_expected, clk_i, rst_ni)
+
   `ATD_COVER(LayerWaitsForWrites, record_valid_i && !record_ready_o, clk_i, rst_ni)
   `ATD_COVER(LayersBackToBack, take && w0_valid, clk_i, rst_ni)
   `ATD_COVER(SuppressedWrite, valid_q[3] && suppress_i, clk_i, rst_ni)

@@ -412,4 +412,76 @@ module atd_ldpc_top
       followed_q |-> 32'(followed_age_q) < 2 * 32'(decoding_entries_q) + 8 * 32'(decoding_layers_q),
       clk_i, rst_n)
 
+`ifndef SYNTHESIS
+  // entry and job of every issue, in issue order, so that each write is traced to both
+  localparam int unsigned IssuedAddrWidth = $clog2(QFifoDepth);
+
+  entry_idx_t issued_entry_q[QFifoDepth];
+  logic [31:0] issued_job_q[QFifoDepth];
+  logic [IssuedAddrWidth-1:0] issued_head_q;
+  logic [IssuedAddrWidth-1:0] issued_tail_q;
+  logic [31:0] job_number_q;
+  logic job_ended_q;
+  logic buffer_freed_q;
+  logic [MaxEntries-1:0] entry_written_q;
+  logic [EntryCountWidth-1:0] written_count_q;
+  entry_idx_t retired_entry;
+  logic iteration_start;
+
+  assign retired_entry = issued_entry_q[issued_head_q];
+  assign iteration_start = issue_valid && issue.entry == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      issued_entry_q[issued_tail_q] <= issue.entry;
+      issued_job_q[issued_tail_q]   <= job_number_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_head_q <= '0;
+      issued_tail_q <= '0;
+      job_number_q <= '0;
+      job_ended_q <= 1'b0;
+      buffer_freed_q <= 1'b0;
+      entry_written_q <= '0;
+      written_count_q <= '0;
+    end else begin
+      if (issue_valid) begin
+        issued_tail_q <= issued_tail_q + 1'b1;
+      end
+      if (retire_valid) begin
+        issued_head_q <= issued_head_q + 1'b1;
+      end
+      if (dec_start) begin
+        job_number_q <= job_number_q + 1'b1;
+        job_ended_q <= 1'b0;
+        buffer_freed_q <= 1'b0;
+      end else if (dec_end) begin
+        job_ended_q <= 1'b1;
+        buffer_freed_q <= dec_free;
+      end
+      if (dec_start || iteration_start) begin
+        entry_written_q <= '0;
+        written_count_q <= '0;
+      end else if (lpu_we) begin
+        entry_written_q[retired_entry] <= 1'b1;
+        written_count_q <= written_count_q + 1'b1;
+      end
+    end
+  end
+`endif
+
+  `ATD_ASSERT(RetireOfCurrentJob,
+              retire_valid |-> issued_job_q[issued_head_q] == job_number_q && !job_ended_q, clk_i,
+              rst_n)
+  `ATD_ASSERT(NoWriteAfterFree, lpu_we |-> !buffer_freed_q, clk_i, rst_n)
+  `ATD_ASSERT(EntryWrittenOnce, lpu_we |-> !entry_written_q[retired_entry], clk_i, rst_n)
+  `ATD_ASSERT(IterationWrittenWhole,
+              iteration_start |-> written_count_q == (issue.first_iter ? '0 : decoding_entries_q),
+              clk_i, rst_n)
+  `ATD_ASSERT(LastIterationWrittenWhole, dec_end && !dec_free |-> written_count_q == decoding_entries_q,
+              clk_i, rst_n)
+
 endmodule
