@@ -340,12 +340,99 @@ Limits
 LDPC decoder
 ------------
 
-Two units of the LDPC decoder are proved in the same way as the queueing units:
-the rotator ``atd_ldpc_rotate`` from ``formal/ldpc_rotate.sby`` and the decode
-controller ``atd_ldpc_ctrl``, with its scoreboard, from ``formal/ldpc_ctrl.sby``.
-Every task runs with yices. The two files took 74 CPU-seconds here
-(``sby -j 4``, 63 seconds of wall time) with the load average near 22 on eight
-cores.
+Three units of the LDPC decoder are proved in the same way as the queueing
+units: the rotator ``atd_ldpc_rotate`` from ``formal/ldpc_rotate.sby``, the
+decode controller ``atd_ldpc_ctrl``, with its scoreboard, from
+``formal/ldpc_ctrl.sby``, and the layer processor ``atd_ldpc_lpu`` from
+``formal/ldpc_lpu.sby``. The rotator and controller tasks run with yices and the
+layer processor tasks with bitwuzla.
+
+Decoder properties
+~~~~~~~~~~~~~~~~~~
+
+The four properties below are what the LDPC proofs establish for the decoder as
+a whole. A property that spans the controller and the layer processor is
+proved in two parts. The controller proof assumes a layer processor that
+retires issued entries in order with their columns, and the layer processor
+proof shows that the real one does so for every issue sequence the controller
+can give. No harness connects the two units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 14 16 20
+
+   * - Property
+     - Proof
+     - Size
+     - Depth
+     - SVA twin
+   * - No column is read while a write to it is outstanding, and every issued
+       read is written within a bound
+     - ``ldpc_ctrl.sby`` tasks ``safety`` and ``bound``, ``ldpc_lpu.sby``
+       tasks ``prove`` and ``prove8``
+     - Entries 6 and Columns 4 (controller), Lanes 4 and Flight 4 and 8
+       (layer processor)
+     - unbounded, k-induction depth 1
+     - ``NoIssueOfBusyColumn``, ``NoReadAtWrite``, ``RetireOfOutstanding``,
+       ``ReadOfIssuedColumn``, ``RetireAfterLayerClose``,
+       ``RetireWithinBound`` (top)
+   * - Every entry is written exactly once per iteration
+     - ``ldpc_ctrl.sby`` task ``safety``, ``ldpc_lpu.sby`` tasks ``prove``
+       and ``prove8``
+     - as above
+     - unbounded, k-induction depth 1
+     - ``IssueInTableOrder``, ``WholeIterationIssued``,
+       ``RetireInIssueOrder``, ``WriteAtRetire``, ``EntryWrittenOnce``,
+       ``IterationWrittenWhole``, ``LastIterationWrittenWhole`` (top)
+   * - No write of an aborted job reaches the APP buffers after its buffer
+       is freed
+     - ``ldpc_ctrl.sby`` task ``safety``, ``ldpc_lpu.sby`` tasks ``prove``
+       and ``prove8``
+     - as above
+     - unbounded, k-induction depth 1
+     - ``RetiredBeforeEnd``, ``NothingOutstandingAtEnd``, ``WriteAtRetire``,
+       ``RetireOfCurrentJob``, ``NoWriteAfterFree`` (top),
+       ``LpuWritesDecoding`` (APP buffers)
+   * - The rotator returns out[r] = in[(r + s) mod Z] for r < Z, for every Z
+       and s
+     - ``ldpc_rotate.sby`` tasks ``lanes8``, ``lanes12`` and ``lanes16``
+     - Lanes 8, 12, 16
+     - unbounded, k-induction depth 5
+     - ``WriteRotation`` (write side)
+
+The second property follows from the controller issuing each entry once per
+iteration and entry 0 only when nothing is in flight, together with the layer
+processor writing each issued entry exactly once, in issue order and at its
+column. The third follows from ``dec_free_o`` coming only for an aborted job
+and only with ``dec_end_o``, which the controller gives only when no issued
+entry is left unretired, together with the layer processor writing only at
+the retire of an issued entry and never while ``suppress_i`` is high.
+
+The twins marked top live in ``atd_ldpc_top``, which records the entry and the
+job of every issue in issue order. They check that every retire belongs to the
+job that owns the decoding buffer and comes before its ``dec_end_o``, that no
+write follows ``dec_free_o`` before the next ``dec_start_o``, that no entry is
+written twice between two issues of entry 0, and that all E entries were
+written when entry 0 of a later iteration is issued or a job that was not
+aborted ends.
+
+The CPU time of each task below is the sum over every process of the task
+(sby, yosys and the solver), measured one task at a time while the load average
+was near 30 on eight cores. The LDPC tasks take 3.1 CPU-minutes together.
+
+=================== ========= ============ ======
+File                Task      Result       CPU
+=================== ========= ============ ======
+``ldpc_ctrl.sby``   safety    pass         26 s
+``ldpc_ctrl.sby``   bound     pass         32 s
+``ldpc_ctrl.sby``   cover     all reached  20 s
+``ldpc_rotate.sby`` lanes8    pass         2 s
+``ldpc_rotate.sby`` lanes12   pass         4 s
+``ldpc_rotate.sby`` lanes16   pass         14 s
+``ldpc_lpu.sby``    prove     pass         6 s
+``ldpc_lpu.sby``    prove8    pass         44 s
+``ldpc_lpu.sby``    cover     all reached  7 s
+=================== ========= ============ ======
 
 Rotator
 ~~~~~~~
@@ -362,6 +449,11 @@ inverse rotation, so a rotator that wraps at Lanes instead of Z fails it.
 The rotator holds nothing but its pipeline, and k-induction of depth 5 proves
 the check without strengthening. The depth lets the base case reach the first
 checked word, which leaves in step 4 after reset.
+
+The SVA twin ``WriteRotation`` sits in the write side of the layer processor.
+It carries the lift and shift of W0 and the word of W1 to W3 and compares the
+APP write data with the same rotation, so every simulation checks the write
+side's rotator at each Z and s that its jobs use.
 
 Decode controller
 ~~~~~~~~~~~~~~~~~
@@ -501,6 +593,118 @@ breaking safety, so only the retire bound can catch it. Its induction step
 fails, and bmc of the bound was stopped after 400 seconds without a trace.
 These runs are not part of ``make formal``.
 
+Layer processor
+~~~~~~~~~~~~~~~
+
+The harness ``formal/atd_fv_ldpc_lpu.sv`` drives the whole layer processor
+(read side, finalize stage and write side) at Lanes 4 and L 5. It keeps a queue
+of the entries issued and not yet retired, with the column of each, whether it
+opens its layer and whether it closes it, and counts the closed layers that
+have not yet given ``layer_write_o`` and ``check_valid_o``. A layer closes with
+its last entry or, when ``suppress_i`` rises while it is open, with the entry
+issued last.
+
+The check memory, the sign memory and the data RAM of the Q FIFO feed only the
+data path. Their read data is cut (``cutpoint``), which makes it free in every
+cycle, and ``splitcells`` and ``opt_clean`` then remove the data logic that no
+check reads. A free word can only add behaviours, so the cut does not weaken
+the proof. Without it the model kept the min finder, the rotators and the
+finalize records, and yices had not finished bmc step 20 after ten minutes.
+
+Issues follow the rules that the controller proof shows the controller keeps,
+and every field that the control logic does not read is free:
+
+=================================================== =============================
+Rule                                                Controller check
+=================================================== =============================
+No issue while ``suppress_i`` is high               ``NoIssueWhileSuppressed``
+An issue opens a layer exactly when none is open,   issue register against the
+and a layer closed by its last entry has at least   table, profile validation
+two entries
+At most Flight entries (4 or 8) are issued and      ``InflightBound`` (64)
+not retired
+A layer's first entry is issued only while fewer    ``FinalizeRoom``,
+than two closed layers wait for ``layer_write_o``,  ``PendingBound``
+counting one given in the same cycle
+``suppress_i`` falls only when no entry is in       ``RetiredBeforeEnd``
+flight and every closed layer has given
+``layer_write_o`` and ``check_valid_o``
+Column, shift, entry, layer, position, first-       none
+iteration flag, configuration and APP read data
+are free
+=================================================== =============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Property
+     - SVA twin
+   * - The APP buffer is read in the cycle of an issue, at its column, and in
+       no other cycle
+     - ``ReadOnlyAtIssue``, ``ReadOfIssuedColumn``
+   * - Each retire is of the oldest issued entry not yet retired and carries
+       its column, so every issued entry retires exactly once and in issue
+       order
+     - ``RetireInIssueOrder``, ``RetireFollowsIssue``
+   * - The APP write enable is high exactly at a retire without
+       ``suppress_i``, and the write goes to the retired column
+     - ``WriteAtRetire``, ``WriteOfRetiredColumn``,
+       ``NoAppWriteWhileSuppressed``
+   * - ``layer_write_o`` and ``check_valid_o`` come once for each closed
+       layer, and the first entry of a layer retires only after its
+       ``layer_write_o``
+     - ``LayerWriteOfClosedLayer``, ``CheckOfClosedLayer``,
+       ``RetireAfterLayerWrite``
+   * - Once its layer has closed, the oldest entry in flight retires within
+       8 cycles
+     - ``RetireAfterLayerClose``
+
+The first four rows are the layer processor model that the controller harness
+assumes, except for its delays. The wait is counted from the cycle after the
+close. With the write side free, the first entry of a layer retires 9 cycles
+after the close, so the bound of 8 is reached.
+
+Every property is proved by k-induction of depth 1. The strengthening under
+``FV_INDUCTION`` reads the layer processor through hierarchical references. It
+places each queued entry, in issue order, in one of the write stages W3 to W1,
+the head register, the RAM output, a RAM slot or one of the read stages R4 to
+R1, with its column and, in the read stages, its first and last flags. It ties
+the layer being popped, the finalize queue, the layer done at the read side and
+the layer being accumulated to the layer ends in the queue, and the counts of
+waiting layers to the finalize queue and the check count pipeline. A rank of
+the oldest entry bounds its remaining wait. The last invariant states that the
+write side never pops an empty head register. The entry at place p of the head
+register (0), the RAM output (1) or RAM slot k (2 + k) has a cost of p cycles,
+which may not exceed the number of entries the write side pops before it, plus
+one while no record has been taken for it. Without it the induction step found
+states in which a record was taken while its first entry was still in the RAM.
+
+The ``cover`` task shows, within 20 cycles of reset, a retire with four entries
+in flight, a retire in the cycle of a layer's first issue, two closed layers
+waiting, a record taken in the cycle the previous layer pops its last entry, a
+retire while ``suppress_i`` closes a layer, an issue after an aborted layer has
+drained and the wait of 8 cycles.
+
+Every task passes and every cover is reached. The ``prove`` task was also run
+against copies of the RTL with one fault each, and each fault made it end
+undecided. bmc of depth 20 finds a trace for each:
+
+============================================ ====================================
+Fault                                        Trace
+============================================ ====================================
+the head register of the Q FIFO is loaded    a retire with the column of another
+only when empty, not when popped             entry, 12 cycles
+the APP write is not gated by                a write under ``suppress_i``, 11
+``suppress_i``                               cycles
+the read side gives each layer a degree one  an entry not retired 9 cycles after
+short                                        its layer closed, 12 cycles
+============================================ ====================================
+
+The degree fault keeps every retire in issue order, since the write side only
+shifts the layer boundaries by one entry, and only the retire bound catches it.
+These runs are not part of ``make formal``.
+
 Limits of the LDPC proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -516,3 +720,11 @@ Limits of the LDPC proofs
   of 16 cycles is reached, and a cover of a 20-cycle wait (bmc to depth 40) was
   stopped after 15 minutes without a result.
 * Of the done token, only the iteration count is checked.
+* The layer processor is proved with at most 8 entries in flight, against 64
+  in the design.
+* The retire bound of the layer processor counts from the close of a layer. How
+  long a layer stays open depends on the controller, and the bound of a whole
+  iteration is checked in simulation only (``RetireWithinBound``).
+* ``WriteRotation`` checks the rotator of the write side only. The rotator of
+  the read side is covered by the rotator proof and by the bit-exact comparison
+  of every test with the model.

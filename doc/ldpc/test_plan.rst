@@ -316,6 +316,35 @@ bit-true, a = 7             1.904 dB
 The run at seed 1 took 14.5 min on four processes, sharing the machine with
 other jobs, and 9.4 min of CPU time.
 
+Formal proofs
+-------------
+
+Four properties of the decoder are proved with SymbiYosys at small sizes, as
+the formal proofs document describes in its LDPC decoder section, and each is
+also written as concurrent assertions that every top-level test checks.
+
+================================ ============================== =============== ======================================== ======
+Property                         Proof                          Depth           SVA twin                                 Status
+================================ ============================== =============== ======================================== ======
+no column read while a write to  ``ldpc_ctrl`` ``safety`` and   k-induction 1,  ``NoIssueOfBusyColumn``,                 pass
+it is outstanding, every issued  ``bound``, ``ldpc_lpu``        unbounded       ``NoReadAtWrite``,
+read written within a bound      ``prove`` and ``prove8``                       ``RetireAfterLayerClose``,
+                                                                                ``RetireWithinBound``
+every entry written exactly once ``ldpc_ctrl`` ``safety``,      k-induction 1,  ``WholeIterationIssued``,                pass
+per iteration                    ``ldpc_lpu`` ``prove``,        unbounded       ``RetireInIssueOrder``,
+                                 ``prove8``                                     ``EntryWrittenOnce``,
+                                                                                ``IterationWrittenWhole``,
+                                                                                ``LastIterationWrittenWhole``
+no write of an aborted job after ``ldpc_ctrl`` ``safety``,      k-induction 1,  ``RetiredBeforeEnd``, ``WriteAtRetire``, pass
+its buffer is freed              ``ldpc_lpu`` ``prove``,        unbounded       ``RetireOfCurrentJob``,
+                                 ``prove8``                                     ``NoWriteAfterFree``
+rotator output in[(r + s) mod Z] ``ldpc_rotate`` ``lanes8``,    k-induction 5,  ``WriteRotation``                        pass
+for every Z and s                ``lanes12``, ``lanes16``       unbounded
+================================ ============================== =============== ======================================== ======
+
+The ``smoke``, ``abort`` and ``traffic`` modules ran with these assertions on
+every build that the table under Running gives them, and passed.
+
 Findings
 --------
 
