@@ -418,7 +418,7 @@ aborted ends.
 
 The CPU time of each task below is the sum over every process of the task
 (sby, yosys and the solver), measured one task at a time while the load average
-was near 30 on eight cores. The LDPC tasks take 3.1 CPU-minutes together.
+was near 30 on eight cores. The LDPC tasks take 2.6 CPU-minutes together.
 
 =================== ========= ============ ======
 File                Task      Result       CPU
