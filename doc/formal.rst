@@ -720,8 +720,9 @@ Limits of the LDPC proofs
   of 16 cycles is reached, and a cover of a 20-cycle wait (bmc to depth 40) was
   stopped after 15 minutes without a result.
 * Of the done token, only the iteration count is checked.
-* The layer processor is proved with at most 8 entries in flight, against 64
-  in the design.
+* ``make formal`` proves the layer processor with at most 8 entries in flight,
+  against 64 in the design. The same proof at Flight 16 passes in 5
+  CPU-minutes, which is too long for CI, and is not part of ``make formal``.
 * The retire bound of the layer processor counts from the close of a layer. How
   long a layer stays open depends on the controller, and the bound of a whole
   iteration is checked in simulation only (``RetireWithinBound``).
