@@ -160,7 +160,10 @@ Each row runs the cheapest test known to kill it. The engine rows were drawn
 against ``atd_siso[2-64-8-1024]``, and M13, M14, M16 and M34 are also killed
 by the one-engine build ``atd_siso[1-16-5-2048]``, which compiles in about half
 the time. M10, M11 and M15 survive at one engine, because their lines only act
-between neighbouring engines, so they keep the two-engine build. M18 and M32
+between neighbouring engines, so they keep the two-engine build and run only
+its cocotb test ``algorithms_and_scales``, which fails on all three within a
+few seconds, where a hung decoder holds the others until their watchdogs
+expire. M18 and M32
 are killed by the smallest memory build, ``atd_xmem[1-32-512]``. The rows of
 ``top_mutants`` run only the cocotb test written for them:
 ``abort_after_last_beat`` (M04), ``crc_with_short_last_unit`` (M19, M20, M26),
@@ -243,9 +246,12 @@ two-core run above, and the ones after include the copy of ``rtl/``.
 Id    Test                              CPU time before  CPU time after
 ===== ================================= ================ ===============
 M04   ``abort_after_last_beat``         89 s             65 s
+M10   ``algorithms_and_scales``         76 s             78 s
+M11   ``algorithms_and_scales``         84 s             81 s
 M12   eqy on ``atd_ext_out``, whole     480 s            115 s
 M13   ``atd_siso[1-16-5-2048]``         73 s             42 s
 M14   ``atd_siso[1-16-5-2048]``         75 s             44 s
+M15   ``algorithms_and_scales``         132 s            84 s
 M16   ``atd_siso[1-16-5-2048]``         83 s             51 s
 M18   ``atd_xmem[1-32-512]``            17 s             13 s
 M19   ``crc_with_short_last_unit``      89 s             64 s
@@ -257,5 +263,7 @@ M32   ``atd_xmem[1-32-512]``            16 s             12 s
 M34   ``atd_siso[1-16-5-2048]``         79 s             49 s
 ===== ================================= ================ ===============
 
-Together they save about 10 CPU-minutes, which brings the table to about 34
-CPU-minutes.
+The builds of the top-level and engine rows took 65 to 75 s each under that
+load, against 66 to 75 s before, so the small differences of M10 and M11 are
+noise. Together the rows save about 11 CPU-minutes, which brings the table to
+about 33 CPU-minutes.
