@@ -263,7 +263,7 @@ M32   ``atd_xmem[1-32-512]``            16 s             12 s
 M34   ``atd_siso[1-16-5-2048]``         79 s             49 s
 ===== ================================= ================ ===============
 
-The builds of the top-level and engine rows took 65 to 75 s each under that
-load, against 66 to 75 s before, so the small differences of M10 and M11 are
-noise. Together the rows save about 11 CPU-minutes, which brings the table to
-about 33 CPU-minutes.
+The build takes most of every row, and its time varies with the load by more
+than the few seconds that M10 and M11 gain from the shorter run. Together the
+rows save about 11 CPU-minutes, which brings the table to about 33
+CPU-minutes.
