@@ -256,6 +256,104 @@ reset with a packet in mid drain and a profile half written      ``reset``
 output sink stalled with a valid beat                            ``traffic``, ``bound``, ``l11``
 ================================================================ ================================================
 
+The modules also carry cover properties written with ``ATD_COVER``. They are
+listed with their meaning in ``dv/coverage/ldpc_cover_points.tsv``, and
+``make coverage`` fails when one of them was never hit. The unit benches of
+the controller, the layer processor and the rotator are named by their test
+files.
+
+================================================ ===============================================
+Cover point                                      Test
+================================================ ===============================================
+``atd_ldpc_desc_queue.DescQueueFull``            ``errors``
+``atd_ldpc_desc_queue.AbortQueueHead``           ``abort``, ``random``
+``atd_ldpc_desc_queue.AbortMiddleWhileTaken``    not reached
+``atd_ldpc_desc_queue.AbortHeadWhileTaken``      not reached
+``atd_ldpc_regs.CplQueueFull``                   ``errors``, ``random``
+``atd_ldpc_regs.CplSourcesCollide``              ``errors``
+``atd_ldpc_regs.AbortRecordWaits``               ``errors``, ``random``
+``atd_ldpc_regs.PushRefusedFull``                ``errors``
+``atd_ldpc_regs.PushRefusedTag``                 ``errors``
+``atd_ldpc_regs.ConfigError``                    ``errors``, ``corners``
+``atd_ldpc_prof.LockAndUnlockTogether``          not reached
+``atd_ldpc_in_frame.LostPacket``                 ``errors``, ``random``
+``atd_ldpc_in_frame.PacketCutShort``             ``errors``
+``atd_ldpc_in_frame.EarlyTlast``                 ``errors``, ``random``
+``atd_ldpc_in_frame.MissingTlast``               ``errors``, ``random``
+``atd_ldpc_in.AbortWhileClaiming``               ``abort``, ``probe_buffered_packet``
+``atd_ldpc_in.AbortWhileLoading``                ``abort``, ``errors``
+``atd_ldpc_in.AbortAfterPacket``                 ``review``
+``atd_ldpc_in.BuffersBusy``                      ``traffic``
+``atd_ldpc_in_pack.BeatSpills``                  ``smoke``, ``traffic``
+``atd_ldpc_in_pack.BeatCutByFillers``            ``corners``, ``traffic``
+``atd_ldpc_in_pack.FillerWords``                 ``corners``, ``traffic``
+``atd_ldpc_out.SinkStalled``                     ``traffic``, ``bound``
+``atd_ldpc_out.CreditsExhausted``                ``traffic``, ``bound``
+``atd_ldpc_app.BothBuffersBusy``                 ``traffic``
+``atd_ldpc_app.LoadCancelled``                   ``abort``, ``errors``
+``atd_ldpc_app.DrainBesideDecode``               ``traffic``
+``atd_ldpc_app.LoadBesideDrain``                 ``traffic``, ``bound``
+``atd_ldpc_ctrl.HazardWait``                     ``bound``, ``test_atd_ldpc_ctrl``
+``atd_ldpc_ctrl.QFifoFullWait``                  ``test_atd_ldpc_ctrl``
+``atd_ldpc_ctrl.FinalQueueWait``                 ``bound``, ``review``
+``atd_ldpc_ctrl.IterationDrain``                 ``smoke``
+``atd_ldpc_ctrl.NextIterationAtDecision``        ``traffic``
+``atd_ldpc_ctrl.EarlyStop``                      ``smoke``, ``traffic``
+``atd_ldpc_ctrl.AbortAtHandover``                ``abort``, ``review``
+``atd_ldpc_ctrl.AbortAtStart``                   ``review``, ``test_atd_ldpc_ctrl``
+``atd_ldpc_ctrl.AbortWhileRunning``              ``abort``, ``review``
+``atd_ldpc_ctrl.AbortWhileDraining``             ``abort``, ``review``
+``atd_ldpc_ctrl.AbortAtDecision``                ``review``, ``test_atd_ldpc_ctrl``
+``atd_ldpc_ctrl.AbortAtFinalDecision``           not reached
+``atd_ldpc_ctrl.AbortRunOut``                    ``abort``, ``review``
+``atd_ldpc_ctrl.DoneWaits``                      ``corners``, ``errors``
+``atd_ldpc_lpu.SuppressedRetire``                ``abort``, ``test_atd_ldpc_lpu``
+``atd_ldpc_lpu_read.AbortClosesLayer``           ``abort``, ``test_atd_ldpc_lpu``
+``atd_ldpc_lpu_read.LayerOfMaxDegree``           ``corners``, ``bound``
+``atd_ldpc_lpu_final.FinalQueueFull``            ``review``, ``bound``
+``atd_ldpc_lpu_final.RecordWaits``               ``bound``, ``corners``
+``atd_ldpc_lpu_write.LayerWaitsForWrites``       ``bound``, ``corners``
+``atd_ldpc_lpu_write.LayersBackToBack``          ``bound``, ``corners``
+``atd_ldpc_lpu_write.SuppressedWrite``           ``abort``, ``test_atd_ldpc_lpu``
+``atd_ldpc_rotate.ZeroShift``                    ``smoke``, ``test_atd_ldpc_rotate``
+``atd_ldpc_rotate.LastShift``                    ``corners``, ``test_atd_ldpc_rotate``
+``atd_ldpc_rotate.WrapBelowLanes``               ``corners``, ``test_atd_ldpc_rotate``
+================================================ ===============================================
+
+The Q FIFO holds 64 entries, and no run has filled it in the full layer
+processor, so its wait is covered only by the controller bench, whose layer
+processor model can hold its writes back.
+
+Code coverage
+-------------
+
+The files of ``rtl/atd_ldpc.f`` are measured like the turbo decoder's
+(Athos-TDEC top-level test plan, Code coverage), from the same runs. ``make coverage`` reports them
+separately in ``build/coverage/ldpc/report.txt``, with the exclusions of
+``dv/coverage/ldpc_exclusions.tsv``, and fails on the same conditions for
+these files alone. A data file counts for the LDPC decoder when every listed
+source file it covers is in ``rtl/atd_ldpc.f``, so the unit benches of the
+controller, the layer processor and the rotator count, and so do the unit
+benches of shared files such as ``atd_fifo``.
+
+The whole suite of ``dv/tests/ldpc`` at seed 1, unit benches included, gave:
+
+=========== ========= ======= ===========
+Measure     Covered   Total   Coverage
+=========== ========= ======= ===========
+lines       1,677     1,690   99.2 %
+branches    751       763     98.4 %
+=========== ========= ======= ===========
+
+Verilator never counts an ``if`` arm whose body ends in ``return``, so such
+arms read as uncovered even when they run. This affects ``saturate`` in
+``atd_ldpc_lpu_read`` and ``atd_ldpc_lpu_write``, the offset arm of
+``scale`` in ``atd_ldpc_lpu_final`` and ``header_rule`` in
+``atd_ldpc_prof``, which account for 11 of the uncovered lines and 10 of the
+uncovered branches. The tests check rules 1 to 5 and offset min-sum at the
+ports, and the model saturates both sums on dense codes with full-scale LLRs
+of random sign and a scale of 8.
+
 Random and probe tests
 ----------------------
 

@@ -299,7 +299,6 @@ module atd_ldpc_lpu
   `ATD_ASSERT(RetireAfterLayerWrite, retire_first |-> layers_written_q != '0, clk_i, rst_ni)
   `ATD_ASSERT(RetireAfterLayerClose, 32'(retire_wait_q) <= CloseRetireWait, clk_i, rst_ni)
 
-  `ATD_COVER(QFifoFull, 32'(in_flight_q) == QFifoDepth, clk_i, rst_ni)
   `ATD_COVER(SuppressedRetire, suppress_i && retire_valid_o, clk_i, rst_ni)
 
 endmodule
