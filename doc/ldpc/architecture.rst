@@ -213,12 +213,17 @@ State       Action
 =========== ====================================================================
 idle        ``job_ready_o`` high while no record of an aborted job waits
 prep        (kb - Pc) * Z registered for the packer
-claim       waits for a free buffer, then ``load_start_o`` with the lowest free
-            buffer; framing and packer start in that cycle
+claim       waits for a free buffer and claims the lowest free one; framing and
+            packer start in that cycle, and ``load_start_o`` follows in the next
 load        the packet is framed and the buffer written
 token       the job waits for the token register
 abort       ``load_cancel_o`` when a buffer was claimed, the record registered
 =========== ====================================================================
+
+``load_start_o`` and ``load_buffer_o`` leave flops, so that no abort compare
+reaches them. The buffer leaves the free state a cycle after the claim, which
+is harmless because the stage claims again only after it has taken the next
+job.
 
 A job with an error goes from idle to token and takes no input, and its tag is
 reserved in the cycle after it is taken. A loaded job moves into the token

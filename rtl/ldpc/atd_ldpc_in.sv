@@ -62,6 +62,7 @@ module atd_ldpc_in
   ldpc_job_t job_q;
   logic job_error_q;
   logic started_q;
+  logic start_q;
   logic aborted_q;
   buffer_t buf_q;
   logic [ProductWidth-1:0] info_product_q;
@@ -177,6 +178,7 @@ module atd_ldpc_in
       job_q <= '0;
       job_error_q <= 1'b0;
       started_q <= 1'b0;
+      start_q <= 1'b0;
       aborted_q <= 1'b0;
       buf_q <= '0;
       info_product_q <= '0;
@@ -184,6 +186,7 @@ module atd_ldpc_in
     end else begin
       state_q   <= state_d;
       offered_q <= job_valid_i;
+      start_q   <= claim;
       if (take) begin
         job_q <= job_i;
         job_error_q <= take_error;
@@ -204,8 +207,10 @@ module atd_ldpc_in
     end
   end
 
-  assign load_start_o  = claim;
-  assign load_buffer_o = (state_q == StClaim) ? free_buf : buf_q;
+  // The claim reaches the buffers a cycle late, which keeps the abort compare off the port.
+  // The buffer state is not read again before the next job is taken.
+  assign load_start_o  = start_q;
+  assign load_buffer_o = buf_q;
   assign load_cancel_o = (state_q == StAbort) && started_q;
   assign load_done_o   = (state_q == StLoad) && pack_done;
 
@@ -359,6 +364,7 @@ module atd_ldpc_in
   `ATD_ASSERT(OfferTakenAtOnce, loaded_valid_o |-> loaded_ready_i, clk_i, rst_ni)
   `ATD_ASSERT(OfferOfHeldToken, loaded_valid_q |-> held_q, clk_i, rst_ni)
   `ATD_ASSERT(CplHeld, cpl_valid_q && !cpl_ready_i |=> cpl_valid_q && $stable(cpl_q), clk_i, rst_ni)
+  `ATD_ASSERT(StartWhileLoading, load_start_o |-> state_q == StLoad, clk_i, rst_ni)
   `ATD_ASSERT(PackDoneWhileLoading, pack_done |-> state_q == StLoad, clk_i, rst_ni)
   `ATD_ASSERT(PackDoneAfterPacket, pack_done |-> frame_ended, clk_i, rst_ni)
   `ATD_ASSERT(WritesWhileLoading, load_we_o |-> state_q inside {StLoad, StAbort}, clk_i, rst_ni)
