@@ -163,8 +163,8 @@ the time. M10, M11 and M15 survive at one engine, because their lines only act
 between neighbouring engines, so they keep the two-engine build and run only
 its cocotb test ``algorithms_and_scales``, which fails on all three within a
 few seconds, where a hung decoder holds the others until their watchdogs
-expire. M18 and M32
-are killed by the smallest memory build, ``atd_xmem[1-32-512]``. The rows of
+expire. M18 and M32 are killed by the smallest memory build,
+``atd_xmem[1-32-512]``. The rows of
 ``top_mutants`` run only the cocotb test written for them:
 ``abort_after_last_beat`` (M04), ``crc_with_short_last_unit`` (M19, M20, M26),
 ``abort_at_half_end`` (M22) and ``abort_waiting_jobs`` (M27).
