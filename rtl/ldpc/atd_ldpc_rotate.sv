@@ -126,6 +126,46 @@ module atd_ldpc_rotate
   end
 
   // checks
+`ifndef SYNTHESIS
+  // rotation reference: shift and lift of the cycle before the word, compared at the output
+  logic [2:0] check_valid_q;
+  logic [LiftWidth-1:0] check_lift_q[3];
+  shift_t check_shift_q[3];
+  word_t check_word_q[2];
+  word_t expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= '0;
+    end else begin
+      check_valid_q <= {check_valid_q[1:0], shift_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_lift_q[0]  <= lift_i;
+    check_shift_q[0] <= shift_i;
+    for (int unsigned s = 1; s < 3; s++) begin
+      check_lift_q[s]  <= check_lift_q[s-1];
+      check_shift_q[s] <= check_shift_q[s-1];
+    end
+    check_word_q[0] <= data_i;
+    check_word_q[1] <= check_word_q[0];
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < Lanes; r++) begin
+      int unsigned source;
+      source = r + 32'(check_shift_q[2]);
+      if (source >= 32'(check_lift_q[2])) begin
+        source = source - 32'(check_lift_q[2]);
+      end
+      expected[r] = r < 32'(check_lift_q[2]) ? check_word_q[1][source] : '0;
+    end
+  end
+`endif
+
+  `ATD_ASSERT(RotatedWord, check_valid_q[2] |-> data_o == expected, clk_i, rst_ni)
   `ATD_ASSERT(LiftInRange, shift_valid_i |-> 32'(lift_i) >= MinLift && 32'(lift_i) <= Lanes, clk_i,
               rst_ni)
   `ATD_ASSERT(ShiftBelowLift, shift_valid_i |-> LiftWidth'(shift_i) < lift_i, clk_i, rst_ni)
