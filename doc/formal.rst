@@ -398,7 +398,7 @@ can give. No harness connects the two units.
      - ``ldpc_rotate.sby`` tasks ``lanes8``, ``lanes12`` and ``lanes16``
      - Lanes 8, 12, 16
      - unbounded, k-induction depth 5
-     - ``WriteRotation`` (write side)
+     - ``RotatedWord`` (each rotator), ``WriteRotation`` (write side)
 
 The second property follows from the controller issuing each entry once per
 iteration and entry 0 only when nothing is in flight, together with the layer
@@ -450,10 +450,11 @@ The rotator holds nothing but its pipeline, and k-induction of depth 5 proves
 the check without strengthening. The depth lets the base case reach the first
 checked word, which leaves in step 4 after reset.
 
-The SVA twin ``WriteRotation`` sits in the write side of the layer processor.
-It carries the lift and shift of W0 and the word of W1 to W3 and compares the
-APP write data with the same rotation, so every simulation checks the write
-side's rotator at each Z and s that its jobs use.
+The SVA twin ``RotatedWord`` sits in the rotator itself. It carries the lift
+and shift of each valid shift and the word of the next cycle to the output and
+compares the output with the same rotation, so every simulation checks both
+rotators of the layer processor at each Z and s that its jobs use.
+``WriteRotation`` in the write side checks the APP write data the same way.
 
 Decode controller
 ~~~~~~~~~~~~~~~~~
@@ -726,6 +727,3 @@ Limits of the LDPC proofs
 * The retire bound of the layer processor counts from the close of a layer. How
   long a layer stays open depends on the controller, and the bound of a whole
   iteration is checked in simulation only (``RetireWithinBound``).
-* ``WriteRotation`` checks the rotator of the write side only. The rotator of
-  the read side is covered by the rotator proof and by the bit-exact comparison
-  of every test with the model.
