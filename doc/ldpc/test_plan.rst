@@ -436,7 +436,7 @@ per iteration                    ``ldpc_lpu`` ``prove``,        unbounded       
 no write of an aborted job after ``ldpc_ctrl`` ``safety``,      k-induction 1,  ``RetiredBeforeEnd``, ``WriteAtRetire``, pass
 its buffer is freed              ``ldpc_lpu`` ``prove``,        unbounded       ``RetireOfCurrentJob``,
                                  ``prove8``                                     ``NoWriteAfterFree``
-rotator output in[(r + s) mod Z] ``ldpc_rotate`` ``lanes8``,    k-induction 5,  ``WriteRotation``                        pass
+rotator output in[(r + s) mod Z] ``ldpc_rotate`` ``lanes8``,    k-induction 5,  ``RotatedWord``, ``WriteRotation``       pass
 for every Z and s                ``lanes12``, ``lanes16``       unbounded
 ================================ ============================== =============== ======================================== ======
 
