@@ -223,6 +223,26 @@ that order after a pop
 A profile locked by a queued job with a configuration error and  ``rules: locks_whatever_the_outcome``            pass
 by a job aborted while queued until their records enter, a
 profile never written failing rule 1 from its cleared header
+An abort 3 to 8 cycles after the push of a job into an idle      ``races: abort_as_job_is_taken``                 pass
+input stage, 3 being the least APB spacing: aborted with every
+field 0 within 8 cycles, its tag reserved until TAG_RELEASE or
+until its TLAST beat is discarded
+An abort of the second queued job, and of the head, swept over   ``races: abort_behind_taken_head``               pass
+the cycles in which the head leaves the queue behind a loading
+job: the second aborted while queued, the head in either state,
+the other job not affected
+A push on a profile swept over the cycles in which the record of ``races: lock_and_unlock_together``              pass
+a job with a configuration error on it enters, after that job's
+push or after the abort of a loading job ahead of it: the
+profile locked and its writes refused until the new job's
+record, accepted afterwards
+An abort swept cycle by cycle over decodes of one iteration (cap ``races: abort_at_final_decision``               pass
+1 with stop off, a clean block with stop on) up to the first
+output beat: aborted after 0 iterations up to the final stop
+decision, not affected from it on
+Q and APP at both limits of sat_{L+2} in the model's trace on a  ``races: app_and_q_saturation``                  pass
+dense code (Z = 4, nb = mb = 8, degree 5) with full-scale LLRs
+of random sign, one in ten zero, a = 8, stop off and cap 10
 ================================================================ ================================================ ===========
 
 Cover points
@@ -267,15 +287,15 @@ Cover point                                      Test
 ================================================ ===============================================
 ``atd_ldpc_desc_queue.DescQueueFull``            ``errors``
 ``atd_ldpc_desc_queue.AbortQueueHead``           ``abort``, ``random``
-``atd_ldpc_desc_queue.AbortMiddleWhileTaken``    not reached
-``atd_ldpc_desc_queue.AbortHeadWhileTaken``      not reached
+``atd_ldpc_desc_queue.AbortMiddleWhileTaken``    ``races``
+``atd_ldpc_desc_queue.AbortHeadWhileTaken``      ``races``
 ``atd_ldpc_regs.CplQueueFull``                   ``errors``, ``random``
 ``atd_ldpc_regs.CplSourcesCollide``              ``errors``
 ``atd_ldpc_regs.AbortRecordWaits``               ``errors``, ``random``
 ``atd_ldpc_regs.PushRefusedFull``                ``errors``
 ``atd_ldpc_regs.PushRefusedTag``                 ``errors``
 ``atd_ldpc_regs.ConfigError``                    ``errors``, ``corners``
-``atd_ldpc_prof.LockAndUnlockTogether``          not reached
+``atd_ldpc_prof.LockAndUnlockTogether``          ``races``
 ``atd_ldpc_in_frame.LostPacket``                 ``errors``, ``random``
 ``atd_ldpc_in_frame.PacketCutShort``             ``errors``
 ``atd_ldpc_in_frame.EarlyTlast``                 ``errors``, ``random``
@@ -304,7 +324,7 @@ Cover point                                      Test
 ``atd_ldpc_ctrl.AbortWhileRunning``              ``abort``, ``review``
 ``atd_ldpc_ctrl.AbortWhileDraining``             ``abort``, ``review``
 ``atd_ldpc_ctrl.AbortAtDecision``                ``review``, ``test_atd_ldpc_ctrl``
-``atd_ldpc_ctrl.AbortAtFinalDecision``           not reached
+``atd_ldpc_ctrl.AbortAtFinalDecision``           ``races``
 ``atd_ldpc_ctrl.AbortRunOut``                    ``abort``, ``review``
 ``atd_ldpc_ctrl.DoneWaits``                      ``corners``, ``errors``
 ``atd_ldpc_lpu.SuppressedRetire``                ``abort``, ``test_atd_ldpc_lpu``
