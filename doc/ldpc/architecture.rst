@@ -82,8 +82,8 @@ with the aborted tag, and a queued job without error that matches is removed at
 once, the entries above it moving down by one. A head taken by the input stage
 in that cycle is left to the input stage, which applies the abort itself. The
 removal, the hand-over of the head and an append can fall in one cycle.
-``tag_queued_o`` compares ``tag_query_i`` with the tags of every entry except
-one removed in that cycle. It does not depend on ``job_ready_i``.
+The tag and valid bit of every entry leave the unit straight from the flops,
+on ``queue_tags_o`` and ``queue_valid_o``, for the input stage's framing.
 
 The record of an aborted queued job (aborted, 0 iterations, counts of 0) goes
 into a 16-entry queue that has the first claim on the completion queue. It
@@ -254,8 +254,10 @@ job waits for or takes its packet every accepted beat is framed in the cycle in
 which it reaches the head of the buffer, at most two cycles after its
 acceptance, or later by the cycles of abort writes. The framing follows the
 specification's rules for the beat at the head, one beat a cycle.
-``tag_query_o`` is the TID of that beat, and the register file answers in the
-same cycle.
+The TID of that beat is compared in the same cycle with the tags of the valid
+entries of the descriptor queue. An entry that an abort removes in that cycle
+still matches, which does no harm because no beat is framed in a cycle of
+``abort_valid_i``.
 
 ========= ===================================================================
 State     Beat at the head

@@ -18,8 +18,8 @@ module atd_ldpc_desc_queue
     output logic                            abort_hit_o,
     output profile_t                        abort_profile_o,
     output logic                            abort_locked_o,
-    input  tag_t                            query_tag_i,
-    output logic                            query_queued_o,
+    output tag_t      [          Depth-1:0] tags_o,
+    output logic      [          Depth-1:0] valid_o,
     output logic      [$clog2(Depth+1)-1:0] count_o
 );
 
@@ -42,7 +42,6 @@ module atd_ldpc_desc_queue
   logic [Depth-1:0] abort_match;
   logic [Depth-1:0] remove;
   logic [Depth-1:0] remove_below;
-  logic [Depth-1:0] query_match;
   logic [Depth-1:0] checking_match;
   logic push;
   logic pop;
@@ -54,12 +53,17 @@ module atd_ldpc_desc_queue
     for (int unsigned i = 0; i < Depth; i++) begin
       abortable[i] = valid_q[i] && !checking_q[i] && entry_q[i].error == ErrNone;
       abort_match[i] = abort_valid_i && abortable[i] && entry_q[i].desc.tag == abort_tag_i;
-      query_match[i] = valid_q[i] && !abort_match[i] && entry_q[i].desc.tag == query_tag_i;
       checking_match[i] = checking_q[i] && entry_q[i].desc.tag == abort_tag_i;
     end
   end
 
-  assign query_queued_o = |query_match;
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      tags_o[i] = entry_q[i].desc.tag;
+    end
+  end
+
+  assign valid_o = valid_q;
 
   // head
   assign job_o = entry_q[0];
@@ -174,7 +178,6 @@ module atd_ldpc_desc_queue
   `ATD_ASSERT(CheckedJobHasNoError, push && push_check_i |-> push_job_i.error == ErrNone, clk_i,
               rst_ni)
   `ATD_ASSERT(OneAbortMatch, $onehot0(abort_match), clk_i, rst_ni)
-  `ATD_ASSERT(OneQueryMatch, $onehot0(query_match), clk_i, rst_ni)
   `ATD_ASSERT(AbortAfterChecks, abort_valid_i |-> checking_match == '0, clk_i, rst_ni)
   `ATD_ASSERT(HeadHeld, job_valid_o && !job_ready_i && !remove[0] |=> job_valid_o && $stable(job_o),
               clk_i, rst_ni)

@@ -19,8 +19,8 @@ module atd_ldpc_in
     input  ldpc_job_t                             job_i,
     input  logic                                  abort_valid_i,
     input  tag_t                                  abort_tag_i,
-    output tag_t                                  tag_query_o,
-    input  logic                                  tag_queued_i,
+    input  tag_t         [         DescDepth-1:0] queue_tags_i,
+    input  logic         [         DescDepth-1:0] queue_valid_i,
     output logic                                  reserve_valid_o,
     output tag_t                                  reserve_tag_o,
     output logic                                  release_valid_o,
@@ -91,6 +91,10 @@ module atd_ldpc_in
   ldpc_loaded_t token;
   ldpc_status_t record;
   bit_count_t info_llrs;
+
+  tag_t tag_query;
+  logic [DescDepth-1:0] queue_match;
+  logic tag_queued;
 
   logic frame_ended;
   logic frame_length_error;
@@ -214,6 +218,17 @@ module atd_ldpc_in
   assign load_cancel_o = (state_q == StAbort) && started_q;
   assign load_done_o   = (state_q == StLoad) && pack_done;
 
+  // tag of the head beat against the descriptor queue
+  // An entry that an abort removes in this cycle still matches, which is harmless because no
+  // beat is framed in a cycle of abort_valid_i.
+  always_comb begin
+    for (int unsigned i = 0; i < DescDepth; i++) begin
+      queue_match[i] = queue_valid_i[i] && queue_tags_i[i] == tag_query;
+    end
+  end
+
+  assign tag_queued = |queue_match;
+
   // framing, conditioning and counts
   atd_ldpc_in_frame #(
       .LlrWidth(LlrWidth)
@@ -226,8 +241,8 @@ module atd_ldpc_in
       .s_axis_tlast_i (s_axis_tlast_i),
       .s_axis_tid_i   (s_axis_tid_i),
       .s_axis_tuser_i (s_axis_tuser_i),
-      .tag_query_o    (tag_query_o),
-      .tag_queued_i   (tag_queued_i),
+      .tag_query_o    (tag_query),
+      .tag_queued_i   (tag_queued),
       .start_i        (claim),
       .clear_i        (abort_load),
       .hold_i         (abort_valid_i),
@@ -374,6 +389,7 @@ module atd_ldpc_in
       CountsWithinPacket,
       started_q && state_q == StLoad |-> 32'(saturated_count) <= 32'(job_q.desc.n_in) && 32'(erased_count) <= 32'(job_q.desc.n_in),
       clk_i, rst_ni)
+  `ATD_ASSERT(OneQueueMatch, $onehot0(queue_match), clk_i, rst_ni)
   `ATD_ASSERT_KNOWN(ReadyKnown, s_axis_tready_o, clk_i, rst_ni)
   `ATD_COVER(AbortWhileClaiming, abort_load && state_q == StClaim, clk_i, rst_ni)
   `ATD_COVER(AbortWhileLoading, abort_load && state_q == StLoad, clk_i, rst_ni)

@@ -38,8 +38,8 @@ module atd_ldpc_regs
     output ldpc_job_t                         job_o,
     output logic                              abort_valid_o,
     output tag_t                              abort_tag_o,
-    input  tag_t                              tag_query_i,
-    output logic                              tag_queued_o,
+    output tag_t         [     DescDepth-1:0] queue_tags_o,
+    output logic         [     DescDepth-1:0] queue_valid_o,
     input  logic                              reserve_valid_i,
     input  tag_t                              reserve_tag_i,
     input  logic                              release_valid_i,
@@ -416,8 +416,8 @@ module atd_ldpc_regs
       .abort_hit_o    (abort_hit),
       .abort_profile_o(abort_profile),
       .abort_locked_o (abort_locked),
-      .query_tag_i    (tag_query_i),
-      .query_queued_o (tag_queued_o),
+      .tags_o         (queue_tags_o),
+      .valid_o        (queue_valid_o),
       .count_o        (desc_count)
   );
 

@@ -71,8 +71,8 @@ module atd_ldpc_top
   ldpc_job_t job;
   logic abort_valid;
   tag_t abort_tag;
-  tag_t tag_query;
-  logic tag_queued;
+  tag_t [DescDepth-1:0] queue_tags;
+  logic [DescDepth-1:0] queue_valid;
   logic reserve_valid;
   tag_t reserve_tag;
   logic release_valid;
@@ -172,8 +172,8 @@ module atd_ldpc_top
       .job_o                (job),
       .abort_valid_o        (abort_valid),
       .abort_tag_o          (abort_tag),
-      .tag_query_i          (tag_query),
-      .tag_queued_o         (tag_queued),
+      .queue_tags_o         (queue_tags),
+      .queue_valid_o        (queue_valid),
       .reserve_valid_i      (reserve_valid),
       .reserve_tag_i        (reserve_tag),
       .release_valid_i      (release_valid),
@@ -231,8 +231,8 @@ module atd_ldpc_top
       .job_i          (job),
       .abort_valid_i  (abort_valid),
       .abort_tag_i    (abort_tag),
-      .tag_query_o    (tag_query),
-      .tag_queued_i   (tag_queued),
+      .queue_tags_i   (queue_tags),
+      .queue_valid_i  (queue_valid),
       .reserve_valid_o(reserve_valid),
       .reserve_tag_o  (reserve_tag),
       .release_valid_o(release_valid),
