@@ -578,10 +578,11 @@ R2    rotation by the high shift bits and merge, R_old negated
 R3    Q = sat(A - R_old) with its magnitude clipped to 2^L - 1, hard decision
       and zero test of A
 R4    push of Q and the hard decision of A into the Q FIFO, Q signs into the
-      sign memory, min finder, parity and check accumulation
-F     after the layer's last entry: scaling of min1 and min2 into the finalize
-      queue, first level of the failed-check count, check-memory write of the
-      record in the next cycle
+      sign memory, min finder, parity and check accumulation; the min finder's
+      next min1 and min2 are scaled into flops of the finalize stage
+F     after the layer's last entry: the record into the finalize queue, first
+      level of the failed-check count, check-memory write of the record in the
+      next cycle
 W0    Q from the head of the Q FIFO, R_new and the new APP value
 W1    rotation by the low shift bits, change test of each lane
 W2    rotation by the high shift bits and merge, change flags combined
@@ -589,13 +590,19 @@ W3    APP write and retire
 ===== ==========================================================================
 
 The record of a layer is handed to the write side in the cycle before its first
-W0, straight from the scaling when the finalize queue is empty, so W0 of the
+W0, bypassing the finalize queue when it is empty, so W0 of the
 first entry can follow F by one cycle. Without waits an entry at position k of
 a layer of degree d is then written d + 8 cycles after its read, because its
 read is d - 1 - k cycles before the last read of the layer, F is five cycles
 after that and W3 is k + 4 cycles after F. A wait for the write side to finish
 an earlier layer adds to this distance. The unit adds no stage to the
 distance assumed by the completion bound.
+
+The scaling is a cycle ahead of F so that a record handed over in F leaves
+flops, with no path from the read side or ``cfg_i`` through the scaling to
+the write side within the cycle. It uses the settings of R4 of the layer's last
+entry, which are the job's, because the controller holds ``cfg_i`` while any
+entry of the job is in flight.
 
 ``layer_write_o`` is high in W0 of a layer's first entry, three cycles before
 its first retire. ``check_valid_o`` is high three cycles after F, at least two

@@ -54,8 +54,8 @@ module atd_ldpc_lpu
   logic done_valid;
   layer_t done_layer;
   position_t done_degree;
-  logic [Lanes-1:0][LlrWidth-1:0] done_min1;
-  logic [Lanes-1:0][LlrWidth-1:0] done_min2;
+  logic [Lanes-1:0][LlrWidth-1:0] next_min1;
+  logic [Lanes-1:0][LlrWidth-1:0] next_min2;
   position_t [Lanes-1:0] done_idx;
   logic [Lanes-1:0] done_parity;
   logic [Lanes-1:0] done_fail;
@@ -115,8 +115,8 @@ module atd_ldpc_lpu
       .done_valid_o   (done_valid),
       .done_layer_o   (done_layer),
       .done_degree_o  (done_degree),
-      .done_min1_o    (done_min1),
-      .done_min2_o    (done_min2),
+      .next_min1_o    (next_min1),
+      .next_min2_o    (next_min2),
       .done_idx_o     (done_idx),
       .done_parity_o  (done_parity),
       .done_fail_o    (done_fail)
@@ -135,8 +135,8 @@ module atd_ldpc_lpu
       .done_valid_i   (done_valid),
       .done_layer_i   (done_layer),
       .done_degree_i  (done_degree),
-      .done_min1_i    (done_min1),
-      .done_min2_i    (done_min2),
+      .next_min1_i    (next_min1),
+      .next_min2_i    (next_min2),
       .done_idx_i     (done_idx),
       .done_parity_i  (done_parity),
       .done_fail_i    (done_fail),

@@ -16,8 +16,8 @@ module atd_ldpc_lpu_final
     input logic                                done_valid_i,
     input layer_t                              done_layer_i,
     input position_t                           done_degree_i,
-    input logic      [Lanes-1:0][LlrWidth-1:0] done_min1_i,
-    input logic      [Lanes-1:0][LlrWidth-1:0] done_min2_i,
+    input logic      [Lanes-1:0][LlrWidth-1:0] next_min1_i,
+    input logic      [Lanes-1:0][LlrWidth-1:0] next_min2_i,
     input position_t [Lanes-1:0]               done_idx_i,
     input logic      [Lanes-1:0]               done_parity_i,
     input logic      [Lanes-1:0]               done_fail_i,
@@ -60,6 +60,8 @@ module atd_ldpc_lpu_final
   } slot_t;
 
   // scaling
+  mag_t [Lanes-1:0] min1_q;
+  mag_t [Lanes-1:0] min2_q;
   check_t [Lanes-1:0] scaled;
 
   // finalize queue, packed so that synthesis infers no memory for it
@@ -97,10 +99,20 @@ module atd_ldpc_lpu_final
     return mag_t'(product >> 3);
   endfunction
 
+  // The minima are scaled a cycle ahead, from the read side's next state, so that a record
+  // that bypasses the queue carries them from flops. The settings of that earlier cycle are
+  // the job's, because the controller holds them while any entry is in flight.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < Lanes; r++) begin
+      min1_q[r] <= scale(next_min1_i[r], algorithm_i, scale_i, offset_i);
+      min2_q[r] <= scale(next_min2_i[r], algorithm_i, scale_i, offset_i);
+    end
+  end
+
   always_comb begin
     for (int unsigned r = 0; r < Lanes; r++) begin
-      scaled[r].min1   = scale(done_min1_i[r], algorithm_i, scale_i, offset_i);
-      scaled[r].min2   = scale(done_min2_i[r], algorithm_i, scale_i, offset_i);
+      scaled[r].min1   = min1_q[r];
+      scaled[r].min2   = min2_q[r];
       scaled[r].idx    = done_idx_i[r];
       scaled[r].parity = done_parity_i[r];
     end
@@ -224,6 +236,8 @@ module atd_ldpc_lpu_final
   `ATD_ASSERT(QueueNoOverflow, done_valid_i |-> 32'(fill_q) < FinalDepth || pop, clk_i, rst_ni)
   `ATD_ASSERT(QueueNoUnderflow, pop |-> fill_q != '0 || done_valid_i, clk_i, rst_ni)
   `ATD_ASSERT(QueueFillInRange, 32'(fill_q) <= FinalDepth, clk_i, rst_ni)
+  `ATD_ASSERT(SettingsStable, done_valid_i |-> $stable({algorithm_i, scale_i, offset_i}), clk_i,
+              rst_ni)
   `ATD_ASSERT(DegreeLegal, done_valid_i |-> done_degree_i != '0 && 32'(done_degree_i) <= MaxDegree,
               clk_i, rst_ni)
 

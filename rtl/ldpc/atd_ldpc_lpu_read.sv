@@ -34,8 +34,8 @@ module atd_ldpc_lpu_read
     output logic                                done_valid_o,
     output layer_t                              done_layer_o,
     output position_t                           done_degree_o,
-    output logic      [Lanes-1:0][LlrWidth-1:0] done_min1_o,
-    output logic      [Lanes-1:0][LlrWidth-1:0] done_min2_o,
+    output logic      [Lanes-1:0][LlrWidth-1:0] next_min1_o,
+    output logic      [Lanes-1:0][LlrWidth-1:0] next_min2_o,
     output position_t [Lanes-1:0]               done_idx_o,
     output logic      [Lanes-1:0]               done_parity_o,
     output logic      [Lanes-1:0]               done_fail_o
@@ -87,6 +87,8 @@ module atd_ldpc_lpu_read
 
   // r4: min finder and check accumulation
   logic [Lanes-1:0] q_sign;
+  mag_t [Lanes-1:0] min1_d;
+  mag_t [Lanes-1:0] min2_d;
   mag_t [Lanes-1:0] min1_q;
   mag_t [Lanes-1:0] min2_q;
   position_t [Lanes-1:0] idx_q;
@@ -215,23 +217,38 @@ module atd_ldpc_lpu_read
     assign q_sign[r] = q_q[r][AppWidth-1];
   end
 
-  always_ff @(posedge clk_i) begin
+  // the minima leave the unit as their next state, a cycle ahead of done_valid_o
+  always_comb begin
+    min1_d = min1_q;
+    min2_d = min2_q;
     if (valid_q[4]) begin
       for (int unsigned r = 0; r < Lanes; r++) begin
         if (stage_q[4].first) begin
-          min1_q[r] <= mag_q[r];
-          min2_q[r] <= MagMax;
+          min1_d[r] = mag_q[r];
+          min2_d[r] = MagMax;
+        end else if (mag_q[r] < min1_q[r]) begin
+          min1_d[r] = mag_q[r];
+          min2_d[r] = min1_q[r];
+        end else if (mag_q[r] < min2_q[r]) begin
+          min2_d[r] = mag_q[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    min1_q <= min1_d;
+    min2_q <= min2_d;
+    if (valid_q[4]) begin
+      for (int unsigned r = 0; r < Lanes; r++) begin
+        if (stage_q[4].first) begin
           idx_q[r] <= stage_q[4].position;
           parity_q[r] <= q_sign[r];
           hard_parity_q[r] <= hard_q[r];
           any_zero_q[r] <= zero_q[r];
         end else begin
           if (mag_q[r] < min1_q[r]) begin
-            min1_q[r] <= mag_q[r];
-            min2_q[r] <= min1_q[r];
-            idx_q[r]  <= stage_q[4].position;
-          end else if (mag_q[r] < min2_q[r]) begin
-            min2_q[r] <= mag_q[r];
+            idx_q[r] <= stage_q[4].position;
           end
           parity_q[r] <= parity_q[r] ^ q_sign[r];
           hard_parity_q[r] <= hard_parity_q[r] ^ hard_q[r];
@@ -269,8 +286,8 @@ module atd_ldpc_lpu_read
   assign done_valid_o = done_q;
   assign done_layer_o = layer_q;
   assign done_degree_o = degree_q;
-  assign done_min1_o = min1_q;
-  assign done_min2_o = min2_q;
+  assign next_min1_o = min1_d;
+  assign next_min2_o = min2_d;
   assign done_idx_o = idx_q;
   assign done_parity_o = parity_q;
   assign done_fail_o = hard_parity_q | any_zero_q;
