@@ -179,6 +179,9 @@ module atd_ldpc_desc_queue
               rst_ni)
   `ATD_ASSERT(OneAbortMatch, $onehot0(abort_match), clk_i, rst_ni)
   `ATD_ASSERT(AbortAfterChecks, abort_valid_i |-> checking_match == '0, clk_i, rst_ni)
+
+  // only a job without error can be aborted here, and every such job locked its profile at push
+  `ATD_ASSERT(AbortOfLockedJob, abort_locked_o == abort_hit_o, clk_i, rst_ni)
   `ATD_ASSERT(HeadHeld, job_valid_o && !job_ready_i && !remove[0] |=> job_valid_o && $stable(job_o),
               clk_i, rst_ni)
   `ATD_ASSERT_KNOWN(HeadKnown, job_valid_o ? job_o : '0, clk_i, rst_ni)
