@@ -296,3 +296,43 @@ row names a unit testbench or a proof.
      - minor
      - An abort has no effect once the job's last stop decision is taken.
      - ``test_ldpc_review`` (l11_abort_while_draining)
+
+Four later changes to the LDPC decoder's units were reviewed the same way:
+the input stage's token offered only when the controller takes it at once, the
+input stage's registered buffer claim, the descriptor queue's tags sent from
+flops and matched in the input stage, and the minima of a layer scaled a cycle
+early in the finalize part of the layer processor. No fault was shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 10 30
+
+   * - Change and cases worked through
+     - Why it holds
+     - Severity
+     - Test or run
+   * - Token offer: an abort of a held token from seven cycles before to three
+       after the controller becomes idle, the offer cycle included.
+     - The controller's ready falls only when it takes a token, so every offer
+       is taken at once. The input stage marks a held token, and the
+       controller applies an abort in the offer cycle.
+     - none
+     - ``test_ldpc_races``, ``test_ldpc_abort``, ``test_ldpc_bound``
+   * - Registered claim: an abort in the claim cycle and in the cycle of
+       ``load_start_o``, with one buffer busy or both free.
+     - The first write comes three cycles after the claim, and the buffer is
+       loading from the second. A cancel never comes before its start.
+     - none
+     - ``test_ldpc_races`` (abort_as_job_is_taken)
+   * - Tag match in the input stage: an abort of a queued job while a first
+       beat with its tag waits at the head.
+     - The framing holds in every abort cycle, and otherwise the compare reads
+       the same flops as before.
+     - none
+     - ``test_ldpc_races`` (abort_behind_taken_head)
+   * - Early scaling: the last entry of a layer, layers back to back, a layer
+       closed by an abort, the next job accepted.
+     - The finalize cycle always follows the last entry's read by one cycle,
+       and the settings change only when an idle controller accepts a job.
+     - none
+     - ``test_atd_ldpc_lpu``, ``test_ldpc_profiles``, ``test_ldpc_traffic``

@@ -72,13 +72,15 @@ runs that command.
 | `test` | model, unit, engine, network and top-level tests (pytest and cocotb), fixed seeds, assertions on, random initial state |
 | `coverage` | line and branch coverage of the RTL collected by `test`, and the cover points |
 | `formal` | SymbiYosys proofs at small sizes, see `doc/formal.rst` |
-| `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, see `doc/mutants.rst` |
+| `mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv` and the LDPC decoder's 30 of `dv/mutants/ldpc_mutants.tsv`, see `doc/mutants.rst` and `doc/ldpc/mutants.rst` |
 | `throughput` | back-to-back 16,384-bit jobs at eight engines (outside CI) |
 | `regress` | the mixed random test at eight engines on more seeds and epochs (`SEEDS`, `EPOCHS`, outside CI) |
 | `accuracy` | fixed-point against floating-point decoding in the model (outside CI) |
 | `synth` | ASAP7 synthesis and timing at the slow corner (outside CI) |
 | `pnr` | layout unit by unit through the OpenROAD flow, then `gate` (outside CI) |
 | `gate` | the reduced top's synthesized netlist in Icarus from X, control outputs and one bit-exact job under three power-up draws (outside CI) |
+| `throughput-ldpc`, `regress-ldpc`, `accuracy-ldpc` | the LDPC decoder's throughput on its reference code, its tests at more epochs, and its bit-true model against floating-point layered decoding (outside CI) |
+| `synth-ldpc`, `pnr-ldpc`, `gate-ldpc` | the LDPC decoder's full-size synthesis, its layout unit by unit, and its layout build's netlist in Icarus from X (outside CI) |
 
 The shipped parameter sets are the default (8 engines, W = 32, L = 8, 16,384)
 and (P, W, L, maximum block) = (1, 32, 8, 16,384), (1, 64, 7, 1,024),
@@ -432,12 +434,17 @@ The VERSION register reads 0x00000001 (0.1): the block is not released.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Throughput, reference code (Z = 96, K = 1,152, 76 circulants), `LANES` = 96, 10 iterations, stopping off, back-to-back jobs | at least 300 Mb/s | 400.0 Mb/s, 1,535 cycles a job at the ports, 1,530 of them decoding | `make throughput-ldpc` |
+| Throughput, reference code (Z = 96, K = 1,152, 76 circulants), `LANES` = 96, 10 iterations, stopping off, back-to-back jobs | at least 300 Mb/s | 399.8 Mb/s, 1,536 cycles a job at the ports, 1,530 of them decoding. A layer waits 5.08 cycles on the scoreboard and 1.34 for the drain at the end of an iteration on average, and never for a full Q FIFO or finalize queue | `make throughput-ldpc` |
+| Accuracy, reference code, L = 8, 10 iterations, stopping off, BPSK over AWGN, BER 1e-4 | within 0.3 dB of floating-point layered sum-product | 1.904 dB against 1.831 dB, a gap of 0.074 dB, with normalized min-sum at a = 7 and a channel LSB of 1/4. Floating-point layered min-sum needs 2.321 dB, 0.417 dB more than the bit-true decoder | `make accuracy-ldpc` |
 | Bit-exactness | every job | every job of every top-level test matches the model, packets and status records | `make test` |
-| Completion bound | every job within the stated bound | every job of the bound tests, worst 9,161 of 10,829 cycles on the worst hazard profile | `test_ldpc_bound` in `make test` |
-| Mutants | 30 faults, at most two waived | 29 killed and one waived as equivalent (N11, proved once by eqy). N26 did not build and left the table, and N31 was drawn in its place | `make mutants` |
-| Clock, slow corner, before placement, full size (`LANES` = 96, L = 8) | 533 MHz (1,875 ps) | worst setup slack +349.0 ps, TNS 0 | `make synth-ldpc` |
-| Cells at full size, before placement | none stated | 278,075 cells (38,858 flops) and 104 macros | `make synth-ldpc` |
+| Completion bound | every job within the stated bound | every job of the bound tests, which include the worst hazard profile, both profiles of finding L2 and a sink that stalls about half the cycles. Worst 9,343 of 11,017 cycles, 188 of them stalled by the sink, on the hazard profile at (96, 8) | `test_ldpc_bound` in `make test` |
+| Coverage of the LDPC RTL over its tests | 90 % of lines and branches, the test plan's cover points | COVERAGE_FIGURES | `make coverage` |
+| Formal proofs at small sizes | the scoreboard, every entry written once an iteration, no write after an aborted job's buffer is freed, the rotator | all four proved by k-induction, unbounded, each with its concurrent twin in the RTL, 2.6 CPU-minutes | `make formal` |
+| Mutants | 30 faults, at most two waived | 27 killed, N23 proved equivalent by eqy, N11 and N25 waived as equivalent. N26 did not build and N03 lost its line, and N31 and N32 were drawn in their place | `make mutants` |
+| Clock, slow corner, before placement, full size (`LANES` = 96, L = 8) | 533 MHz (1,875 ps) | worst setup slack +349.0 ps, TNS 0, on the RTL before three units registered their port paths | `make synth-ldpc` |
+| Cells at full size, before placement | none stated | 277,972 cells (38,859 flops) and 104 macros, on the same RTL | `make synth-ldpc` |
+| Gate-level netlist of the layout build (`LANES` = 32, L = 5) | control outputs known from X, one job bit-exact | control outputs known through reset and a profile load, one job of 56 LLRs bit-exact, from X with no power-up values (102,995 cells, 40 macros) | `make gate-ldpc` |
+| Layout, unit by unit at (32, 5) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LAYOUT_FIGURES | `make pnr-ldpc-unit-<module>` |
 
 ### Synthesis
 
@@ -460,61 +467,107 @@ fakeregfile macros.
 | Profiles, four | 512 x 16 | 4 `fakeregfile_128x64` each |
 
 The Q FIFO's entry fields (64 x 19 bits) and the layer processor's finalize
-queue (2 x 2,117 bits) are kept in flops. The finalize queue is larger than the
-flow's default limit for an array in flops, so the `ldpc` configuration raises
-`SYNTH_MEMORY_MAX_BITS` to 6,144.
+queue (2 x 2,117 bits) are kept in flops. The finalize queue is a packed array,
+so synthesis infers no memory for it.
 
 Each of the worst paths at full size has three stages, one of which takes
 about 1,075 ps: a gate of the smallest size drives the read address, write
 address or an enable of all 33 check-memory macros. Synthesis does not see the
 macro pin loads, and placement buffers these nets. The deepest path without
 such a stage runs from the input stage's beat FIFO through the packer into its
-free-space count (26 stages, +620.3 ps). The run took 19 min 11 s of wall time
-at a peak of 1.5 GB in one Yosys process, while other jobs kept the load above
-20. The layout build has 102,598 cells (16,545 flops) and 40 macros, with a
-worst slack of +530.5 ps, so it is above the 50,000 cells that a whole layout
-here allows.
+free-space count (26 stages, +620.3 ps, measured on an earlier RTL). The run
+took 1 h 02 min of wall time at a peak of 1.6 GB in one Yosys process, while
+other jobs kept the load between 20 and 50. The layout build has 102,995 cells
+(16,546 flops) and 40 macros, with a worst slack of +524.9 ps, so it is above
+the 50,000 cells that a whole layout here allows.
 
 Every unit alone at the full size:
 
 | Unit | Module | Cells | Flops | Macros | Worst setup slack | Worst register to register | Target that measured it |
 |---|---|---|---|---|---|---|---|
-| Input stage | `atd_ldpc_in` | 18,209 | 2,475 | 0 | -117.8 ps | +542.5 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_in` |
+| Input stage | `atd_ldpc_in` | 18,495 | 2,477 | 0 | +544.3 ps | +544.5 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_in` |
 | Profile store | `atd_ldpc_prof` | 3,183 | 464 | 16 | +624.0 ps | +1,351.2 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_prof` |
 | APP memory | `atd_ldpc_app` | 17,776 | 1,930 | 30 | +436.3 ps | +988.3 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_app` |
 | Decode controller | `atd_ldpc_ctrl` | 3,071 | 625 | 0 | +160.6 ps | +1,141.4 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_ctrl` |
-| Layer processor | `atd_ldpc_lpu` | 209,798 | 25,433 | 58 | -235.1 ps | +484.2 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_lpu` |
+| Layer processor | `atd_ldpc_lpu` | 202,294 | 26,969 | 58 | -235.1 ps | +484.2 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_lpu` |
 | Rotator, one of the layer processor's two | `atd_ldpc_rotate` | 29,595 | 3,101 | 0 | +825.0 ps | +1,419.7 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_rotate` |
 | Output stage | `atd_ldpc_out` | 22,881 | 3,996 | 0 | +674.6 ps | +999.7 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_out` |
-| Registers and queues | `atd_ldpc_regs` | 25,269 | 4,198 | 0 | -43.7 ps | +956.7 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_regs` |
+| Registers and queues, before its tags went out from flops | `atd_ldpc_regs` | 25,269 | 4,198 | 0 | -43.7 ps | +956.7 ps | `make synth ATD_CONFIG=ldpc SYNTH_DESIGN=atd_ldpc_regs` on the earlier RTL |
 
-A unit's ports carry 40 % of the cycle outside the unit at each end, so the
-three negative slacks come from its ports and do not appear in the top. In the
-input stage the worst path is combinational from `abort_tag_i` through the tag
-compare to `load_start_o`, in the register file from `tag_query_i` through the
-descriptor queue's tag match to `tag_queued_o`. In the top both are registered
-at each end, with +1,151.6 ps and +1,093.4 ps. The layer processor's worst
-paths are the check memory's enables, the unbuffered fan-out described above.
-These figures come from the RTL before the controller and the top gained the
-concurrent checks of the scoreboard proofs, which synthesis leaves out.
+A unit's ports carry 40 % of the cycle outside the unit at each end. Three
+units had combinational paths from an input port to an output port, which
+failed that budget alone and met timing in the top: the input stage from
+`abort_tag_i` to `load_start_o`, the register file from its tag query through
+the descriptor queue to the input stage, and the finalize part of the layer
+processor from `scale_i` to `record_o`. The input stage now registers its
+buffer claim, the descriptor queue sends its tags and valid bits from flops to
+the input stage, which matches them itself, and the finalize part scales the
+minima a cycle early into flops. No port of the top changed cycle for cycle.
+The layer processor's remaining negative slack at full size is the check
+memory's unbuffered fan-out described above, from its `issue_i` port. The rows
+of the input stage and the layer processor come from the current RTL, the
+others from the RTL before these changes, whose units they did not touch
+except the register file.
+
+### Layout and gate level
+
+The layout build (`LANES` = 32, L = 5, `ATD_CONFIG=ldpc-layout`) has about
+103,000 cells, twice what a whole layout here can take, so it is laid out unit
+by unit with the turbo decoder's configuration and SDC (clock 1,875 ps,
+separate minimum and maximum delays on every port, checked by
+`syn/pnr_report.tcl`). `make pnr-ldpc-unit-<module>` lays out one unit alone at
+the layout build's sizes, and `make pnr-ldpc` lays out every unit of
+`PNR_LDPC_UNITS` in turn and then runs `make gate-ldpc`. The layer processor
+alone has 50,641 cells, at that limit, so its read, finalize and write parts
+are laid out in its place. Its check memory (8 `fakeregfile_64x64`) and the
+few cells around the three parts are in no unit layout.
+
+LDPC_LAYOUT_TABLE
+
+`make gate-ldpc` synthesizes the top of the layout build and simulates its
+netlist in Icarus with the ASAP7 cell models and the project's macro models, in
+one run that starts from X. The netlist has no initial values, every macro word
+starts at X, and no flop is given a value. The run checks that
+`s_axis_tready_o`, `m_axis_tvalid_o`, `pready_o`, `pslverr_o` and `irq_o` are
+known at every falling edge from the first cycle of reset on. It then loads and
+validates one profile over APB (Z = 8, 7 column blocks, 3 layers, 13
+circulants) and decodes one job of 56 LLRs at Eb/N0 = 1.5 dB (normalized
+min-sum, cap 6, early stop, soft output), whose packet and status record the
+testbench compares with the model. The job reached its cap after 6 iterations
+with one failed check, bit-exact. 11,978 of the 12,621 flops without reset were
+still X after the profile load, and no X from unwritten state reached the
+packet or the record. The target took 11 min 39 s, 8 min 12 s of it
+synthesis, at a peak of 1.2 GB, on the RTL of an earlier commit (edb26e9).
 
 ### Known issues
 
-- The block is not released and not closed. It has no coverage report of its
-  own yet (its tests feed the turbo decoder's coverage data only), no accuracy
-  measurement by a make target (the reference model's decoders are there), no
-  layout and no gate-level run. The layout build at (32, 5) has 102,598 cells,
-  so it would be laid out unit by unit.
+- The block is not released: the VERSION register reads 0.1. Its layouts at
+  the layout build's sizes are not all done (see Layout and gate level), and a
+  release needs every unit laid out to the criteria.
 - The formal proofs of the controller use a free layer processor with delays
   of at most two cycles per event and profiles of 2 to 6 entries on 4 columns,
   so they never reach the 64-entry in-flight limit or columns from 4 up. The
-  retire bound of 24 cycles holds only at that size.
-- `test_ldpc_bound` checks the completion bound only for jobs during which the
-  output sink never stalled and no abort of another job completed, as the
-  specification's bound assumes.
+  retire bound of 24 cycles holds only at that size. The layer processor is
+  proved with at most 8 entries in flight. No single proof connects the
+  controller and the layer processor.
+- The completion bound is checked for every job whose window saw no abort of
+  another job, as the specification's bound assumes.
 - The abort tests accept either outcome where an abort meets a job as it moves
   from one state to the next, as the specification allows, and check the
   iterations of an aborted decoding job only to grow with a later abort.
-- The throughput test reports cycles a job, not the hazard waits a layer.
-- The input stage's token to the controller can set its aborted flag while it
-  is offered and not yet taken. The controller reads the flag at hand-over.
+- Verilator does not count an `if` arm whose body ends in `return`, so the
+  saturation arms of the read and write sides, the offset arm of the scaling
+  and a few rule arms of the profile validation show as uncovered though the
+  tests reach them (`test_ldpc_races: app_and_q_saturation`,
+  `test_ldpc_corners`). They are not excluded.
+- The layer processor's Q FIFO never filled in any run, so it has no cover
+  point. It is full only in the controller's own testbench.
+- Mutants N11 and N25 are waived as equivalent by reasoning. N11 was proved by
+  eqy once, at `LANES` = 96 in 13 minutes, which is too long for CI, and eqy
+  cannot prove N25 on the descriptor queue alone. N24 is killed by the
+  assertion `AbortOfLockedJob`, written after it survived every test, which
+  states that a queue abort removes only jobs that locked their profile.
+- The rules that the ports cannot date to the cycle (a PUSH in the same cycle
+  as a completion with its tag, a validation verdict or the end of a tag
+  reservation, and an IRQ_STATUS write in the same cycle as a new cause) and the
+  saturation of STRAY_COUNT and the completion count are not tested.
