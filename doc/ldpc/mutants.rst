@@ -57,7 +57,6 @@ Id  Unit Class    Operator Result      Test                                     
 === ==== ======== ======== =========== =========================================== =====
 N01 in   datapath logic    killed      ``traffic`` ``back_to_back``                50
 N02 in   control  invert   killed      ``smoke``                                   47
-N03 in   control  logic    not applied none                                        0
 N04 in   control  const    killed      ``smoke``                                   48
 N05 in   datapath const    killed      ``smoke``                                   53
 N06 in   datapath lt       killed      ``corners`` ``rescale_values``              52
@@ -78,13 +77,14 @@ N20 out  control  invert   killed      ``smoke``                                
 N21 out  control  zero     killed      ``smoke``                                   54
 N22 out  datapath zero     killed      ``corners`` ``output_modes``                54
 N23 regs datapath eq       equivalent  eqy on ``atd_ldpc_desc_queue``              166
-N24 regs control  const    survived    ``registers``                               49
-N25 regs datapath zero     survived    ``registers``                               51
+N24 regs control  const    killed      ``smoke`` (assertion ``AbortOfLockedJob``)  41
+N25 regs datapath zero     waived      none                                        0
 N27 regs control  index    killed      ``smoke``                                   52
 N28 regs control  gt       killed      ``errors`` ``tag_rules``                    53
 N29 regs datapath zero     killed      ``smoke``                                   50
 N30 regs datapath const    killed      ``errors`` ``tag_rules``                    53
 N31 regs datapath index    killed      ``registers`` ``register_map``              51
+N32 in   control  logic    killed      ``traffic``                                 55
 === ==== ======== ======== =========== =========================================== =====
 
 Each row was run alone with ``run.py --only <id>``. The CPU column is the user
@@ -104,20 +104,26 @@ assertion out, and its antecedent never holds, because an abort reaches the
 queue at least three cycles after a push and the checks take two. eqy proves
 ``atd_ldpc_desc_queue`` equivalent with the mutant in its 114 partitions.
 
-N24 and N25 are equivalent as well, but eqy cannot prove either on the
-descriptor queue alone. N24 sets the default of ``abort_locked_o`` to 1, so the
-port itself differs in every cycle without an abort hit. The abort queue stores
-the bit only on a hit, and every entry that an abort can hit holds a locked
-profile. N25 clears the top entry of the queue in a cycle that takes the head,
-where the old value was kept. That entry's valid bit is cleared in the same
-cycle, and a push writes every field before the entry is valid again. eqy fails
-on the partition of ``entry_d``, because the invariant spans queue state that is
-not reset. The table allows two waivers and N11 holds one, so both rows survive
-their test and ``make mutants`` fails on them until the table changes.
+N24 sets the default of ``abort_locked_o`` to 1, so the port differs in every
+cycle without an abort hit. The abort queue stores the bit only on a hit, and
+every entry that an abort can hit holds a locked profile, so no test saw it.
+eqy cannot prove it on the descriptor queue alone, because the port itself
+differs. The queue now carries the assertion ``AbortOfLockedJob``, which states
+that an abort removes only jobs that locked their profile and reports a lock
+exactly for a removal, and which the mutant fails in the first cycle after
+reset. The assertion was written after the mutant had survived.
 
-N03 named a line of the input stage's hand-over that a later change rewrote.
-Its old text is gone, so the row is reported as not applied until it moves to a
-``# removed`` line and a replacement is drawn.
+N25 clears the top entry of the queue in a cycle that takes the head, where the
+old value was kept. That entry's valid bit is cleared in the same cycle, every
+reader of an entry is qualified by its valid bit, and a push writes every field
+before the entry is valid again. eqy fails on the partition of ``entry_d``,
+because each entry's tag is a port of the queue. It is waived as equivalent,
+the second of the two waivers.
+
+N03 named a line of the input stage's hand-over that a later change rewrote to
+keep an offered token stable. Its line was gone, so it left the table and N32,
+a control line of the same unit (``fresh_q || fill_q`` in the framing), was
+drawn in its place.
 
 N26 did not build (``'0`` assigned to an enum), so it left the table and N31,
 a datapath line of the same unit, was drawn in its place. N11 changes
