@@ -24,7 +24,9 @@ and a label, and every failure names the job, its descriptor words and its
 profile.
 
 ``tb_ldpc.py`` contains the clock (1,876 ps), the reset, the register helpers,
-the stream drivers, a port monitor and the scoreboard.
+the stream drivers, a port monitor and the scoreboard. Cycles are numbered
+from the start of each test's own clock, because a test's clock starts where
+the previous test of the module ended and need not fall on the earlier grid.
 
 * Registers go through the cocotbext-apb host. Accesses that must fall in a
   given cycle (aborts swept over a decode, accesses at reset release) drive the

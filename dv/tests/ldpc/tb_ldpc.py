@@ -491,7 +491,10 @@ class Bench:
         dut.pstrb_i.value = 0
         dut.pprot_i.value = 0
         dut.m_axis_tready_i.value = 0
+        # each test starts its clock where the previous test of the module ended, often half a
+        # period off the earlier grid, so cycles are counted from this start
         Clock(dut.clk_i, CLOCK_PS, unit="ps").start()
+        self.clock_start = int(get_sim_time("ps"))
 
         for name in ("cocotb.apb_host", f"cocotb.{dut._name}.s_axis", f"cocotb.{dut._name}.m_axis"):
             logging.getLogger(name).setLevel(logging.WARNING)
@@ -539,7 +542,8 @@ class Bench:
 
     @property
     def cycle(self):
-        return int(get_sim_time("ps")) // CLOCK_PS
+        # the number of the last rising edge, also between edges
+        return (int(get_sim_time("ps")) - self.clock_start) // CLOCK_PS
 
     @classmethod
     async def create(cls, dut, name, collect=True, cycles=200_000, **gaps):
