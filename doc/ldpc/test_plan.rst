@@ -175,7 +175,8 @@ and LANES
 L2: a degree-24 layer then four degree-2 layers, a degree-10     ``review: l2_short_layers_after_long``           pass
 layer then three degree-3 layers, within the bound
 L3: cycles a job on the reference code at 10 iterations, stop    ``throughput: reference_code_throughput``        pass
-off, back to back, written to ``build/ldpc-throughput``
+off, back to back, with the scoreboard waits and the other
+read-side waits a layer, written to ``build/ldpc-throughput``
 L5: an abort stepped cycle by cycle over the load, the layer     ``review: l5_abort_swept_over_decoding``         pass
 boundaries and the first iteration drain, then past the end of
 decoding, each followed by two jobs into both buffers
