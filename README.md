@@ -113,8 +113,30 @@ The formal proofs did not change, so their rise from 16.0 to 24.3 CPU-minutes
 comes from the busier cores of the pinned run, and its other figures carry the
 same kind of excess. The table's run started four formal tasks at a time.
 `make formal` now starts one a core, at most four, and on two cores that took
-21.6 CPU-minutes and 12 min of wall time. The run was not timed on eight cores
-after the changes.
+21.6 CPU-minutes and 12 min of wall time.
+
+After that table, the RAM wrapper, FIFO and arbiter tests were merged into four
+builds, each holding every size of one variant in one testbench, where they
+had taken 48. Every mutant of either table now runs the cheapest test that
+kills it, often one cocotb test of a module (`COCOTB_TEST_FILTER=<name>` in
+its test column), and eqy proves M12 as one partition instead of 327. The
+changed tests and mutant rows were timed again on six cores at a load average
+of 30 to 50 and their savings taken from the table's figures: the turbo
+decoder's `test` comes to about 75.7 CPU-minutes and its `mutants` to about
+33.4, about 135.6 CPU-minutes for its targets in all. The LDPC decoder's part,
+timed the same way, is about 18 CPU-minutes of tests, 20 of mutants, 3 of
+formal and 2 of lint and elaboration, about 43 in all.
+
+The whole of `.ci/run` was then run once on two cores (`taskset -c 0,1`, so
+`JOBS` is 2) from a clean clone with an empty HOME, while a layout and other
+jobs ran on the other six cores. Its first stages (`lint`, `elab`, `test` and
+`coverage`) took 109.9 CPU-minutes and 59.6 min of wall time and passed the
+tests (262 passed, 1 skipped by design), but `coverage` failed on an LDPC
+exclusion that named a line which a later change had moved. The run stopped
+there, so `formal` and `mutants` were run on their own on the same two cores
+from the corrected commit, and took 74.1 CPU-minutes and 38.9 min of wall time, every proof and both tables of 30 rows passing (the formal proofs about 12 min, the turbo table 16.8 min and the LDPC table 10.1 min). The two parts add up to
+184.0 CPU-minutes and 98.5 min of wall time, within the 120-minute limit. A clean run on six cores
+(`taskset -c 2-7`) of the final commit took CI8_FIGURES.
 
 ## Synthesis
 
@@ -195,6 +217,9 @@ missing report, figure or line that it cannot parse, and on a failed criterion.
 | Recursion unit `atd_acs`, second attempt, registered ports | engine defaults | 14,345 | 1,590.8 µm² | 13,986, 0 | +204.8 ps, +857.9 ps | +79.0 ps, +42.6 ps | 30 min, 5.2 GB | `make pnr-engine-atd_acs` |
 | Forward recursion block `atd_acs_fwd`, routed up to M5 | engine defaults | 14,128 | 1,566.4 µm² | 13,771, 0 | +271.1 ps, +857.7 ps | +66.5 ps, +42.4 ps | 45 min, 4.4 GB | `make pnr-block-atd_acs_fwd` in `make pnr-hier` |
 | Backward recursion block `atd_acs_bwd`, routed up to M5 | engine defaults | 14,880 | 1,653.8 µm² | 14,499, 0 | +261.6 ps, +877.1 ps | +70.6 ps, +42.8 ps | 77 min, 4.6 GB | `make pnr-block-atd_acs_bwd` in `make pnr-hier` |
+| Engine `atd_siso` around the three blocks, first attempt | engine defaults | 53,557 in synthesis, three of them blocks | not reached | not routed: detailed placement failed in clock tree synthesis | not reached | not reached | 2 h 48 min with both blocks, 4.9 GB | `make pnr-hier` on an earlier floorplan |
+| Engine `atd_siso` around the three blocks, second attempt | engine defaults | 53,557 in synthesis, 71,417 after global routing | 25,331 µm² | not routed: detailed routing stopped when the session that ran it ended | -293.0 ps at WC after global routing (TNS -820.4 ps), BC not reached | not reached | 73 min up to global routing, 2.3 GB | `make pnr-hier` |
+| Input stage `atd_in_stage`, first attempt, unfinished | 2 engines, W = 16, 64-bit blocks | 33,736 in synthesis, 39,189 after global routing | not reached | detailed routing still running in its third pass when these figures were written (1,637 violations left after the second) | +5.6 ps at WC after global routing, TNS 0, BC not reached | not reached | 81 min up to global routing, then more than 2 h of detailed routing at up to 12.5 GB | `make pnr-unit-atd_in_stage` |
 
 The interleaver, the extrinsic memories with their networks, the iteration
 controller, the register file and the output stage pass every criterion. The
@@ -211,9 +236,28 @@ hierarchical engine pass every criterion with their routing held below M6, and
 their worst paths at WC run between registers. The output stage's first
 layout stopped in clock tree synthesis at the old hold buffer limit, and its
 second, with the raised limit, passes with +709.7 ps between registers at WC.
-The input stage and the engine's other parts have not been laid out. The wall
-times were measured while other jobs loaded the machine, and the register
-file's routing took 101 min of its 164 and the output stage's 44 min of its 57.
+The input stage's first layout met setup after global routing with +5.6 ps at WC, and its detailed routing, slowed by the machine's load, had not finished when these figures were written. The wall times were measured while other jobs loaded the machine,
+and the register file's routing took 101 min of its 164 and the output stage's
+44 min of its 57.
+
+The whole engine was laid out hierarchically twice, and neither attempt
+finished. The first stopped in clock tree synthesis, where detailed placement
+could not legalize the input and hold buffers near the blocks. For the second
+the clock pin moved to the middle of the top edge and the bottom margin widened.
+It reached global routing with every register-to-register path met, the worst
+at +26.8 ps into the boundary store's tag, and failed setup only on output
+ports: the worst, -293.0 ps, runs from the boundary store's beta tag through the
+window compare and the output select to `nbr_beta_o`, arriving at 1,418 ps
+against a required 1,125 ps. The clock insertion delay takes 425 ps of it,
+which the SDC's output budget of 40 % of the cycle does not see, and the
+buffer, the wire to the pin at the die edge and the output buffer take 536 ps. In the top this port feeds the next engine's
+`recv_beta_q` and `relay_q` registers directly, whose clock tree is balanced
+with the sender's. Its detailed routing was stopped after 33 min, when the
+session that ran it ended, so it has no routed figures. Its input ports
+`nbr_beta_i` also exceed the maximum slew from the pin at WC. The fix in the RTL
+is to send `nbr_beta_o`, `nbr_beta_valid_o` and `nbr_beta_sel_o` from flops
+loaded one cycle earlier from the same sources, which keeps the timing at the
+ports. It has not been made, and no third layout has been run.
 
 `make gate` synthesizes the `layout` top once and simulates its netlist in
 Icarus with the ASAP7 cell models and the project's macro models, in four runs
@@ -246,7 +290,9 @@ here at a peak of 2.7 GB while other jobs loaded the machine.
 Release 1.0 has every feature above, and no data corruption or hang is known.
 The VERSION register at 0x074 reads 0x00010000 (major 1, minor 0), and the ID
 register reads 0x41544443. The release is not signed off, because `make pnr`
-has not laid out every unit (see the known issues). The figures below are
+has not laid out every unit: the input stage's layout has not finished, and the
+whole engine failed setup on its output ports in the one attempt that reached
+global routing (see Layout and the known issues). The figures below are
 measured on the release RTL unless the row says otherwise.
 
 | Figure | Requirement | Measured | Target that measured it |
@@ -257,7 +303,7 @@ measured on the release RTL unless the row says otherwise.
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
 | Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +325.5 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters) | `make synth` |
 | Cells at full size, before placement | none stated | 803,174 cells, among them 91,403 flops and 228 macros | `make synth` |
-| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +134.0 ps at WC, worst hold +25.4 ps at BC). `atd_acs`, the engine's recursion unit with the one-cycle add-compare-select loop, meets them at the engine's defaults (+204.8 ps at WC) after its ports were registered. The input stage and the engine's other parts have not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
+| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +134.0 ps at WC, worst hold +25.4 ps at BC). `atd_acs`, the engine's recursion unit with the one-cycle add-compare-select loop, meets them at the engine's defaults (+204.8 ps at WC) after its ports were registered. The input stage met setup after global routing (+5.6 ps at WC), and its detailed routing has not finished. The whole engine, laid out around hardened recursion blocks that pass every criterion (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC), missed setup by 293.0 ps at WC after global routing on its `nbr_beta_o` output ports only, and was not routed | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
 | Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,095.6 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
 | Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (248,218 cells, 26 macros) | `make gate` |
 | RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,490) and branches (888) after exclusions, all 32 cover points hit | `make coverage` |
@@ -289,13 +335,16 @@ worst path is that loop.
 
 - The release is not signed off, because `make pnr` has not laid out every
   unit. `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and
-  `atd_out_stage` at the layout build's sizes pass. The input stage and the
-  engine's parts other than `atd_acs` have not been laid out, because the
-  layouts run one at a time and took 29 to 164 minutes each here. The whole
-  reduced top (248,218 cells with 26 macros at `ATD_CONFIG=layout`) and the
-  whole engine (81,041 cells at its defaults, 84,777 at the layout build's
-  sizes before its recursion unit registered its ports) are larger than the
-  60,000 cells that take 18 GB here, so neither has been laid out whole.
+  `atd_out_stage` at the layout build's sizes pass, and so do the engine's
+  recursion unit and both of its hardened blocks. The input stage's first
+  layout reached detailed routing with +5.6 ps at WC after global routing and
+  had not finished. The whole engine (`make pnr-hier`) missed: its first
+  attempt stopped in clock tree synthesis, and its second reached global
+  routing with -293.0 ps at WC on the `nbr_beta_o` output ports and was
+  stopped in detailed routing. Its register-to-register paths met timing. The
+  fix named under Layout has not been made. The whole reduced top (248,218
+  cells with 26 macros at `ATD_CONFIG=layout`) is larger than the 60,000 cells
+  that take 18 GB here, so it has not been laid out whole.
 - The gate-level bit-exact job is checked under three seeded power-up draws of
   the flops without reset and of the macro words. This is a sample, not a
   proof that no result depends on power-up state. The run that stays at X
@@ -438,13 +487,13 @@ The VERSION register reads 0x00000001 (0.1): the block is not released.
 | Accuracy, reference code, L = 8, 10 iterations, stopping off, BPSK over AWGN, BER 1e-4 | within 0.3 dB of floating-point layered sum-product | 1.904 dB against 1.831 dB, a gap of 0.074 dB, with normalized min-sum at a = 7 and a channel LSB of 1/4. Floating-point layered min-sum needs 2.321 dB, 0.417 dB more than the bit-true decoder | `make accuracy-ldpc` |
 | Bit-exactness | every job | every job of every top-level test matches the model, packets and status records | `make test` |
 | Completion bound | every job within the stated bound | every job of the bound tests, which include the worst hazard profile, both profiles of finding L2 and a sink that stalls about half the cycles. Worst 9,343 of 11,017 cycles, 188 of them stalled by the sink, on the hazard profile at (96, 8) | `test_ldpc_bound` in `make test` |
-| Coverage of the LDPC RTL over its tests | 90 % of lines and branches, the test plan's cover points | COVERAGE_FIGURES | `make coverage` |
+| Coverage of the LDPC RTL over its tests | 90 % of lines and branches, the test plan's cover points | 99.3 % of the lines (1,648 of 1,659) and 98.6 % of the branches (716 of 726) of `rtl/ldpc/` after 8 exclusions, and every one of its 53 cover points hit | `make coverage` |
 | Formal proofs at small sizes | the scoreboard, every entry written once an iteration, no write after an aborted job's buffer is freed, the rotator | all four proved by k-induction, unbounded, each with its concurrent twin in the RTL, 2.6 CPU-minutes | `make formal` |
 | Mutants | 30 faults, at most two waived | 27 killed, N23 proved equivalent by eqy, N11 and N25 waived as equivalent. N26 did not build and N03 lost its line, and N31 and N32 were drawn in their place | `make mutants` |
 | Clock, slow corner, before placement, full size (`LANES` = 96, L = 8) | 533 MHz (1,875 ps) | worst setup slack +349.0 ps, TNS 0, on the RTL before three units registered their port paths | `make synth-ldpc` |
 | Cells at full size, before placement | none stated | 277,972 cells (38,859 flops) and 104 macros, on the same RTL | `make synth-ldpc` |
 | Gate-level netlist of the layout build (`LANES` = 32, L = 5) | control outputs known from X, one job bit-exact | control outputs known through reset and a profile load, one job of 56 LLRs bit-exact, from X with no power-up values (102,995 cells, 40 macros) | `make gate-ldpc` |
-| Layout, unit by unit at (32, 5) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LAYOUT_FIGURES | `make pnr-ldpc-unit-<module>` |
+| Layout, unit by unit at (32, 5) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run yet: every unit has its target and its synthesis figures at (32, 5), and none has been laid out | `make pnr-ldpc-unit-<module>` |
 
 ### Synthesis
 
@@ -522,7 +571,23 @@ alone has 50,641 cells, at that limit, so its read, finalize and write parts
 are laid out in its place. Its check memory (8 `fakeregfile_64x64`) and the
 few cells around the three parts are in no unit layout.
 
-LDPC_LAYOUT_TABLE
+Each unit at the layout build's sizes, at the slow corner before placement, from
+the flow's synthesis step of its target:
+
+| Unit | Module | Cells | Flops | Macros | Worst setup slack | Layout | Target |
+|---|---|---|---|---|---|---|---|
+| Decode controller | `atd_ldpc_ctrl` | 3,071 | 625 | 0 | +160.6 ps | not run | `make pnr-ldpc-unit-atd_ldpc_ctrl` |
+| Profile store | `atd_ldpc_prof` | 3,194 | 464 | 16 | +627.2 ps | not run | `make pnr-ldpc-unit-atd_ldpc_prof` |
+| APP memory | `atd_ldpc_app` | 4,261 | 458 | 8 | +768.8 ps | not run | `make pnr-ldpc-unit-atd_ldpc_app` |
+| Output stage | `atd_ldpc_out` | 11,999 | 2,253 | 0 | +674.8 ps | not run | `make pnr-ldpc-unit-atd_ldpc_out` |
+| Input stage | `atd_ldpc_in` | 12,502 | 1,517 | 0 | +478.9 ps | not run | `make pnr-ldpc-unit-atd_ldpc_in` |
+| Layer processor, finalize part | `atd_ldpc_lpu_final` | 14,524 | 1,396 | 0 | +241.1 ps | not run | `make pnr-ldpc-unit-atd_ldpc_lpu_final` |
+| Layer processor, read part | `atd_ldpc_lpu_read` | 14,784 | 2,337 | 4 | +282.2 ps | not run | `make pnr-ldpc-unit-atd_ldpc_lpu_read` |
+| Layer processor, write part | `atd_ldpc_lpu_write` | 23,584 | 3,345 | 4 | +335.2 ps | not run | `make pnr-ldpc-unit-atd_ldpc_lpu_write` |
+| Registers and queues | `atd_ldpc_regs` | 24,765 | 4,198 | 0 | +85.3 ps | not run | `make pnr-ldpc-unit-atd_ldpc_regs` |
+
+The layouts run one at a time behind the turbo decoder's, and none had started
+when these figures were written.
 
 `make gate-ldpc` synthesizes the top of the layout build and simulates its
 netlist in Icarus with the ASAP7 cell models and the project's macro models, in
