@@ -68,8 +68,10 @@ time as the machine has cores (``JOBS``) and at most six. For each row the
 script copies ``rtl/`` to ``build/mutants/<id>/rtl``, replaces the line, and
 runs the row's pytest node with ``ATD_RTL_ROOT`` set to the copy.
 ``dv/common/runner.py`` then reads the file list, the sources and the include
-directory from the copy, and builds under ``build/mutants/<id>/build``.
-Testbench sources still come from the repository. The script sets
+directory from the copy, and builds under ``build/mutants/<id>/build``,
+which the script removes once the row has its result, because the builds of
+both tables would take about 8 GB. Testbench sources still come from the
+repository. The script sets
 ``ATD_COVERAGE=0``, so the mutated builds collect no coverage, which nothing
 reads, and compile faster. A row whose old text is not at its line is reported as not
 applied. The wall-clock limit is 2400 s per row. The log of each row is

@@ -128,8 +128,13 @@ def run_row(row, timeout, reasons):
             # the simulator runs in the child's own session, so the whole group is stopped
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
+            shutil.rmtree(root / "build", ignore_errors=True)
             return row, test, TIME_OUT, time.monotonic() - start
-    return row, test, classify(returncode, log.read_text(errors="replace")), time.monotonic() - start
+    result = classify(returncode, log.read_text(errors="replace"))
+
+    # a simulator build takes about 180 MB, so only the log and the mutated rtl are kept
+    shutil.rmtree(root / "build", ignore_errors=True)
+    return row, test, result, time.monotonic() - start
 
 
 def main():
