@@ -135,8 +135,12 @@ tests (262 passed, 1 skipped by design), but `coverage` failed on an LDPC
 exclusion that named a line which a later change had moved. The run stopped
 there, so `formal` and `mutants` were run on their own on the same two cores
 from the corrected commit, and took 74.1 CPU-minutes and 38.9 min of wall time, every proof and both tables of 30 rows passing (the formal proofs about 12 min, the turbo table 16.8 min and the LDPC table 10.1 min). The two parts add up to
-184.0 CPU-minutes and 98.5 min of wall time, within the 120-minute limit. A clean run on six cores
-(`taskset -c 2-7`) of the final commit took CI8_FIGURES.
+184.0 CPU-minutes and 98.5 min of wall time, within the 120-minute limit. A clean run of the same commit on six
+cores (`taskset -c 2-7`) passed `lint`, `elab`, `test` (262 passed, 1 skipped),
+`coverage` and `formal`, and then failed in `mutants` when the disk filled up,
+after 45.8 min of wall time and 142.6 CPU-minutes. The mutant runner now
+removes each row's build once the row has its result, which it had kept
+(about 8 GB for both tables). That change was run on two rows only.
 
 ## Synthesis
 
@@ -219,7 +223,7 @@ missing report, figure or line that it cannot parse, and on a failed criterion.
 | Backward recursion block `atd_acs_bwd`, routed up to M5 | engine defaults | 14,880 | 1,653.8 µm² | 14,499, 0 | +261.6 ps, +877.1 ps | +70.6 ps, +42.8 ps | 77 min, 4.6 GB | `make pnr-block-atd_acs_bwd` in `make pnr-hier` |
 | Engine `atd_siso` around the three blocks, first attempt | engine defaults | 53,557 in synthesis, three of them blocks | not reached | not routed: detailed placement failed in clock tree synthesis | not reached | not reached | 2 h 48 min with both blocks, 4.9 GB | `make pnr-hier` on an earlier floorplan |
 | Engine `atd_siso` around the three blocks, second attempt | engine defaults | 53,557 in synthesis, 71,417 after global routing | 25,331 µm² | not routed: detailed routing stopped when the session that ran it ended | -293.0 ps at WC after global routing (TNS -820.4 ps), BC not reached | not reached | 73 min up to global routing, 2.3 GB | `make pnr-hier` |
-| Input stage `atd_in_stage`, first attempt, unfinished | 2 engines, W = 16, 64-bit blocks | 33,736 in synthesis, 39,189 after global routing | not reached | detailed routing still running in its third pass when these figures were written (1,637 violations left after the second) | +5.6 ps at WC after global routing, TNS 0, BC not reached | not reached | 81 min up to global routing, then more than 2 h of detailed routing at up to 12.5 GB | `make pnr-unit-atd_in_stage` |
+| Input stage `atd_in_stage`, first attempt, unfinished | 2 engines, W = 16, 64-bit blocks | 33,736 in synthesis, 39,189 after global routing | not reached | not routed: stopped in the fourth pass of detailed routing, with 1,233 violations left after the third | +5.6 ps at WC after global routing, TNS 0, BC not reached | not reached | 81 min up to global routing, then 2 h 24 min of detailed routing at up to 12.5 GB | `make pnr-unit-atd_in_stage` |
 
 The interleaver, the extrinsic memories with their networks, the iteration
 controller, the register file and the output stage pass every criterion. The
@@ -236,7 +240,10 @@ hierarchical engine pass every criterion with their routing held below M6, and
 their worst paths at WC run between registers. The output stage's first
 layout stopped in clock tree synthesis at the old hold buffer limit, and its
 second, with the raised limit, passes with +709.7 ps between registers at WC.
-The input stage's first layout met setup after global routing with +5.6 ps at WC, and its detailed routing, slowed by the machine's load, had not finished when these figures were written. The wall times were measured while other jobs loaded the machine,
+The input stage's first layout met setup after global routing with +5.6 ps at
+WC. Its detailed routing, slowed by the machine's load, was stopped in its
+fourth pass when the disk filled up and the jobs on it were ended, so it has
+no routed figures. The wall times were measured while other jobs loaded the machine,
 and the register file's routing took 101 min of its 164 and the output stage's
 44 min of its 57.
 
@@ -290,7 +297,7 @@ here at a peak of 2.7 GB while other jobs loaded the machine.
 Release 1.0 has every feature above, and no data corruption or hang is known.
 The VERSION register at 0x074 reads 0x00010000 (major 1, minor 0), and the ID
 register reads 0x41544443. The release is not signed off, because `make pnr`
-has not laid out every unit: the input stage's layout has not finished, and the
+has not laid out every unit: the input stage's layout did not finish, and the
 whole engine failed setup on its output ports in the one attempt that reached
 global routing (see Layout and the known issues). The figures below are
 measured on the release RTL unless the row says otherwise.
@@ -338,7 +345,7 @@ worst path is that loop.
   `atd_out_stage` at the layout build's sizes pass, and so do the engine's
   recursion unit and both of its hardened blocks. The input stage's first
   layout reached detailed routing with +5.6 ps at WC after global routing and
-  had not finished. The whole engine (`make pnr-hier`) missed: its first
+  was stopped there, unfinished. The whole engine (`make pnr-hier`) missed: its first
   attempt stopped in clock tree synthesis, and its second reached global
   routing with -293.0 ps at WC on the `nbr_beta_o` output ports and was
   stopped in detailed routing. Its register-to-register paths met timing. The
