@@ -140,7 +140,9 @@ cores (`taskset -c 2-7`) passed `lint`, `elab`, `test` (262 passed, 1 skipped),
 `coverage` and `formal`, and then failed in `mutants` when the disk filled up,
 after 45.8 min of wall time and 142.6 CPU-minutes. The mutant runner now
 removes each row's build once the row has its result, which it had kept
-(about 8 GB for both tables). That change was run on two rows only.
+(about 8 GB for both tables), and `make mutants` from the final commit on
+eight cores then passed both tables of 30 rows in 7.3 min of wall time and
+53.9 CPU-minutes, leaving 112 MB in `build/mutants`.
 
 ## Synthesis
 
