@@ -6,7 +6,7 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
-from gate_test import MACROS, REPO, cell_models
+from gate_test import MACROS, REPO, cell_models, config_params
 
 TEST = "gate_ldpc_decode"
 
@@ -14,15 +14,6 @@ TEST = "gate_ldpc_decode"
 def fail(message):
     print(f"gate_ldpc_test: {message}", file=sys.stderr)
     sys.exit(1)
-
-
-def config_params(config):
-    text = (REPO / "syn" / "config.mk").read_text()
-    block = re.search(rf"ATD_CONFIG\),{re.escape(config)}\)\nATD_DESIGN := atd_ldpc_top\nATD_PARAMS := (.+)\n", text)
-    if not block:
-        fail(f"no atd_ldpc_top parameter line for ATD_CONFIG={config} in syn/config.mk")
-    words = block.group(1).split()
-    return {name: int(value) for name, value in zip(words[::2], words[1::2])}
 
 
 def main():
@@ -43,7 +34,7 @@ def main():
     if not macros:
         fail(f"no macro models in {MACROS}")
 
-    params = config_params(args.config)
+    params = config_params(args.config, "atd_ldpc_top")
     build_dir = args.build.resolve() / args.config
     sys.path.insert(0, str(REPO))
 

@@ -18,11 +18,11 @@ def fail(message):
     sys.exit(1)
 
 
-def config_params(config):
+def config_params(config, design="atd_top"):
     text = (REPO / "syn" / "config.mk").read_text()
-    block = re.search(rf"ATD_CONFIG\),{re.escape(config)}\)\nATD_DESIGN := atd_top\nATD_PARAMS := (.+)\n", text)
+    block = re.search(rf"ATD_CONFIG\),{re.escape(config)}\)\nATD_DESIGN := {design}\nATD_PARAMS := (.+)\n", text)
     if not block:
-        fail(f"no atd_top parameter line for ATD_CONFIG={config} in syn/config.mk")
+        fail(f"no {design} parameter line for ATD_CONFIG={config} in syn/config.mk")
     words = block.group(1).split()
     return {name: int(value) for name, value in zip(words[::2], words[1::2])}
 
