@@ -478,7 +478,22 @@ module atd_regs
     end
   end
 
-  assign irq_o = |(irq_status & irq_enable_q);
+  // interrupt output
+  // irq_o leaves from a flop because it is often synchronized to another clock, where a glitch
+  // of the count and enable logic would be taken for an edge
+  logic irq_d, irq_q;
+
+  assign irq_d = |(irq_status & irq_enable_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= irq_d;
+    end
+  end
+
+  assign irq_o = irq_q;
 
   // apb strobes, protection and the reserved bits of TBL_OPEN are ignored, and the interleaver
   // unit reports no locks
@@ -491,6 +506,7 @@ module atd_regs
   // checked from the clock after the first reset edge, when every flop holds its reset value
   `ATD_ASSERT(ReadyLowInReset, !rst_ni |=> !pready_o, clk_i, 1'b1)
   `ATD_ASSERT(IrqLowInReset, !rst_ni |=> !irq_o, clk_i, 1'b1)
+  `ATD_ASSERT(IrqFromCauses, irq_o == $past(irq_d), clk_i, rst_ni)
   `ATD_ASSERT(ReadyOnlyInAccess, pready_o |-> access, clk_i, rst_ni)
   `ATD_ASSERT(ApbHeldInWait, access && !pready_o |=> access && $stable(paddr_i) && $stable
                              (pwrite_i) && $stable(pwdata_i), clk_i, rst_ni)
