@@ -15,7 +15,7 @@ set_output_delay -max [expr {0.4 * $clk_period}] -clock clk_i $outputs
 # for hold, the far flop can sit right at the boundary, so only its own clock to output
 # delay is credited on inputs and only its hold time is charged on outputs
 set_input_delay -min 40 -clock clk_i $inputs
-set_output_delay -min 20 -clock clk_i $outputs
+set_output_delay -min -20 -clock clk_i $outputs
 
 # boundary drive and load as the flow assumes in synthesis (BUFx2 driver, four BUFx2 inputs)
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
