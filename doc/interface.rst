@@ -461,7 +461,7 @@ Completion after an abort
 
 The cycles in the table hold while the completion queue has room. A record
 that enters the queue in cycle X is counted in STATUS and shown in CPL0 from
-cycle X+1, and ``irq_o`` rises in X+1 when CPL is enabled and the queue was
+cycle X+1, and ``irq_o`` rises in X+2 when CPL is enabled and the queue was
 empty. While the queue is full the record waits, and the record of an aborted
 queued job goes ahead of every other. The record of a decoding job enters the
 queue in the cycle given in the table or three cycles after the record of the
@@ -597,7 +597,10 @@ Offset  Name           Access Reset        Description
 0x074   VERSION        RO     0x00010000   [15:0] minor release, [31:16] major release
 ======= ============== ====== ============ =================================================
 
-``irq_o`` is high when any bit of IRQ_STATUS is set with its enable. A write of
+``irq_o`` is driven from a flop. It is high in cycle n+1 when any bit of
+IRQ_STATUS is set with its enable in cycle n, so it rises in X+2 after a record
+enters the empty completion queue in cycle X, and falls in P+2 after the
+CPL_POP that empties the queue runs in cycle P. A write of
 1 to bit 1 or 2 of IRQ_STATUS clears it unless the cause occurs in the same
 cycle, in which case the bit stays set. A write to STRAY_COUNT clears it, and a
 stray beat in the same cycle is not counted.
