@@ -64,7 +64,7 @@ Port                    Dir   Width   Description
 Both streams follow the AXI4-Stream handshake. A beat transfers on a rising
 edge where valid and ready are both high. Once ``m_axis_tvalid_o`` is high it
 stays high, with every output field stable, until the beat transfers. The APB4
-port may insert wait states by holding ``pready_o`` low.
+port inserts wait states by holding ``pready_o`` low, as given under Registers.
 
 Code definition
 ---------------
@@ -425,10 +425,11 @@ Cycles in this section are counted from cycle t, the cycle in which
 
 The outcome depends on how far the job has come in cycle t. A job is queued
 until the input stage takes it from the descriptor queue. It is then loading,
-also while it waits for a free channel buffer, until its packet ends as defined
-under Completion bound. From the end of its packet until its first half starts
-the job is loaded, and after that it is decoding. The beats that the job has
-taken by cycle t are defined under Input after an abort below.
+also while it waits for a free channel buffer, until it has read from the input
+buffer the beat that ends its packet as defined under Completion bound. From
+then until its first half starts the job is loaded, and after that it is
+decoding. The beats that the job has taken by cycle t are defined under Input
+after an abort below.
 
 ===================== ================================================ ==========
 Job in cycle t        Status record                                    Record
@@ -471,10 +472,12 @@ It also waits for a CRC check of its own last D1 half that is still running.
 The job's table lock ends when its record enters the queue, so a TBL_OPEN of
 that table whose access phase begins after cycle X is accepted when no other
 unfinished job names the table. An abort leaves a table load in progress
-unchanged. The tag of a queued or loading job is reserved from cycle t+1 or
-t+3 respectively, so a PUSH with that tag is refused until the reservation
-ends, with no gap after the record. The tag of a loaded or decoding job is free
-from cycle X+1.
+unchanged. The tag of a queued or loading job is reserved from cycle t+1 or t+3
+respectively, so a PUSH with that tag is refused until the reservation ends,
+with no gap after the record. A TLAST beat of a loading job's packet that is
+discarded in t+1 or t+2, before the reservation begins, ends it as well, and
+the tag is then free from cycle X+1. The tag of a loaded or decoding job is
+free from cycle X+1.
 
 Input after an abort
 ^^^^^^^^^^^^^^^^^^^^
@@ -483,27 +486,31 @@ Every write to ABORT, whatever its tag, holds the input stage's two-beat input
 buffer in cycle t, so no beat is read from it in that cycle. A beat accepted in
 cycle c is read in c+1 at the earliest.
 
-The beats still in the buffer in cycle t and every beat accepted after t are
-handled as if the aborted job had never been taken from the queue. Every
-earlier beat has been handled as if no abort had been written. The buffer
-holds at most two beats, among them the beat accepted in cycle t-1 if there is
-one, and it holds two exactly when ``s_axis_tready_o`` is low in cycle t. A beat
+The beats still in the buffer in cycle t and every beat accepted in or after t
+are handled as if the aborted job had never been taken from the queue. Every
+earlier beat has been handled as if no abort had been written. The buffer holds
+at most two beats, among them the beat accepted in cycle t-1 if there is one,
+and it holds two exactly when ``s_axis_tready_o`` is low in cycle t. A beat
 accepted before t-1 is still there only when the channel buffer writer has held
 the input back, when a packet that ended early is being filled, or when a beat
 with TUSER high has waited at the head, as a first beat whose TID names no
-queued job does for one cycle. The writer never
-holds the input back for a job with K a multiple of 8 whose pattern keeps at
-least 16 LLRs in every group of eight steps 8g to 8g+7, which includes every
-unpunctured job with K a multiple of 8. For example, while an unpunctured job
-with K = 64 takes a packet that no stray beat precedes, every beat of the
-packet accepted in or before cycle t-2 is taken by the job and every later beat
-is discarded.
+queued job does for one cycle. A beat accepted in cycle c that the writer holds
+back is read by cycle c + 3 ceil(K/16) + 2, K being the block length of the job
+being loaded, and a first beat is read by c + 22 when its job was taken, with a
+channel buffer free, in or before cycle c. The writer never holds the input
+back for a job with K a multiple of 8 whose pattern keeps at least 16 LLRs in
+every group of eight steps 8g to 8g+7, which includes every unpunctured job
+with K a multiple of 8. For example, while an unpunctured job with K = 64 takes
+a packet that no stray beat precedes, every beat of the packet accepted in or
+before cycle t-2 is taken by the job and every later beat is discarded.
 
 A first beat of a later packet stays in the buffer for the next job in any
 case. It ends the aborted job's packet early when it has reached the head of
 the buffer in or before cycle t-1, and marks the packet as lost when it has
-reached the head in or before t-2. A beat accepted in cycle c reaches the head
-in c+1 when the buffer holds no older beat.
+reached the head in or before t-2. While the job has taken no beat of its
+packet, a later first beat that reaches the head in t-1 does not end the
+packet. A beat accepted in cycle c reaches the head in c+1 when the buffer
+holds no older beat.
 
 From cycle t+1 the input stage discards a beat with TUSER low as a stray, one
 per cycle, and holds a beat with TUSER high at the head of the buffer until the
@@ -567,6 +574,18 @@ registers return 0. A write to a read-only register is ignored and completes
 without PSLVERR. Reserved bits read as 0. ``irq_o`` follows a change of
 IRQ_STATUS or IRQ_ENABLE within two cycles.
 
+Every access runs in the first cycle of its access phase. A read returns the
+register's value in that cycle, and a write takes effect in it, except a write
+to ABORT, which takes effect one cycle later, in the cycle in which
+``pready_o`` is high. ``pready_o`` is high in the cycle after the access runs,
+so every access has one wait state, except an accepted TBL_OPEN or TBL_DATA,
+which holds ``pready_o`` low until the interleaver unit takes it. After the
+unit takes a TBL_OPEN of length len, it clears the table's duplicate map, one
+word of 32 entries a cycle, and computes the segment length before it takes
+another command. The next TBL_OPEN or TBL_DATA therefore has at most
+max(ceil(len/32), 18) wait states, 512 at a length of 16,384, and every other
+accepted TBL_OPEN or TBL_DATA has two.
+
 ======= ============== ====== ============ =================================================
 Offset  Name           Access Reset        Description
 ======= ============== ====== ============ =================================================
@@ -592,18 +611,20 @@ Offset  Name           Access Reset        Description
 0x064   TBL_DATA       WO     -            [15:0] entry 2i, [31:16] entry 2i+1
 0x068   TBL_STATUS     RO     0            [1:0] valid, [3:2] loading, [5:4] locked,
                                            [7:6] error, bit per table
-0x06C   TBL_LEN0       RO     0            length of table 0
-0x070   TBL_LEN1       RO     0            length of table 1
+0x06C   TBL_LEN0       RO     0            length given by the last accepted TBL_OPEN
+                                           of table 0
+0x070   TBL_LEN1       RO     0            length given by the last accepted TBL_OPEN
+                                           of table 1
 0x074   VERSION        RO     0x00010000   [15:0] minor release, [31:16] major release
 ======= ============== ====== ============ =================================================
 
 ``irq_o`` is driven from a flop. It is high in cycle n+1 when any bit of
 IRQ_STATUS is set with its enable in cycle n, so it rises in X+2 after a record
 enters the empty completion queue in cycle X, and falls in P+2 after the
-CPL_POP that empties the queue runs in cycle P. A write of
-1 to bit 1 or 2 of IRQ_STATUS clears it unless the cause occurs in the same
-cycle, in which case the bit stays set. A write to STRAY_COUNT clears it, and a
-stray beat in the same cycle is not counted.
+CPL_POP that empties the queue runs in cycle P. A write of 1 to bit 1 or 2 of
+IRQ_STATUS clears it unless the cause occurs in the same cycle, in which case
+the bit stays set. A write to STRAY_COUNT clears it, and a stray beat in the
+same cycle is not counted.
 
 Interleaver tables
 ------------------

@@ -374,11 +374,7 @@ worst path is that loop.
 - Near the hand-over from loaded to decoding and near the end of a half, the
   ports cannot tell which case an abort met, so the abort record may enter at
   t+3 or t+8, or at t+4 or t+8. The testbench keeps every reading the
-  specification allows there. It bounds the writer's hold and a first beat's
-  wait, for which the specification gives no duration, by 3 ceil(K/16) + 2 and
-  22 cycles, and it reads a later first beat at the head in t-1 as not ending
-  an awaited packet of which no beat arrived, which the specification does not
-  state (the block agrees).
+  specification allows there.
 - The abort tests check cycles only in their directed cases. The random aborts
   check the beats each job took, the records, packets and stray counts, but not
   when a record arrived, and they check the halves of a decoding abort only to
