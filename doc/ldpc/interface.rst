@@ -139,7 +139,7 @@ rule that failed. When the header passes, validation reads the entries one a
 cycle and reaches its verdict between E and E + 16 cycles after the cycle in
 which the write completes.
 When the header fails, the verdict comes within 16 cycles. Validation applies
-these checks in this order and stops at the first that fails::
+these checks in this order and reports the first that fails::
 
     rule  1  Z outside 2 .. LANES
     rule  2  nb outside 2 .. 72
@@ -528,6 +528,9 @@ registers return 0. A write to a read-only register is ignored and completes
 without PSLVERR. Reserved bits read as 0. ``irq_o`` follows a change of
 IRQ_STATUS or IRQ_ENABLE within two cycles of the cycle in which the change is
 made, which for a register write is the cycle in which the write completes.
+Every access has exactly one wait state, so ``pready_o`` is high in the second
+cycle of its access phase. A read returns the register's value in the first
+cycle of the access phase, the cycle before ``pready_o`` is high.
 
 ======= =============== ====== ============ =================================================
 Offset  Name            Access Reset        Description
