@@ -184,9 +184,10 @@ synth:
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing \
 	  OPENROAD_EXE=$$(command -v sta)
 
-# layout unit by unit through the whole flow, each checked by its reports, then the gate-level
-# tests of the reduced top's netlist, started from x in Icarus. The whole reduced top and the
-# whole engine (PNR_CONFIGS=layout, engine) need more memory than 20 GB.
+# layout unit by unit through the whole flow, each checked by its reports, the whole engine
+# around its hardened recursion units, then the gate-level tests of the reduced top's netlist,
+# started from x in Icarus. The whole reduced top and the flat engine (PNR_CONFIGS=layout,
+# engine) need more memory than 20 GB.
 PNR_CONFIGS ?=
 PNR_UNITS ?= atd_ilv atd_iter_ctrl atd_out_stage atd_regs atd_in_stage atd_xmem
 PNR_ENGINE_UNITS ?= atd_acs
@@ -197,7 +198,7 @@ PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 
 .PHONY: pnr gate
 pnr: $(addprefix pnr-,$(PNR_CONFIGS)) $(addprefix pnr-unit-,$(PNR_UNITS)) \
-  $(addprefix pnr-engine-,$(PNR_ENGINE_UNITS)) gate
+  $(addprefix pnr-engine-,$(PNR_ENGINE_UNITS)) pnr-hier gate
 
 # a unit alone at the sizes of the layout build, or a part of the engine at its defaults
 pnr-unit-%:

@@ -167,8 +167,13 @@ in one Yosys process (`/usr/bin/time -v make synth`).
 
 `make pnr` takes the design through the whole OpenROAD flow with the
 configuration and SDC of `make synth`, at the slow (WC) and fast (BC) corners
-with a 20 ps hold margin, and then runs `make gate`. About 60,000 cells take 18
-GB here, so the design is laid out unit by unit. The smallest top with every
+with a 20 ps hold margin. It lays out the six units of `PNR_UNITS` at the
+layout build's sizes (`make pnr-unit-<module>`), the engine's recursion unit
+`atd_acs` at the engine's defaults (`make pnr-engine-atd_acs`) and the whole
+engine at its defaults around its two hardened recursion blocks
+(`make pnr-hier`), and then runs `make gate`. It fails when any layout misses
+a criterion. About 60,000 cells take 18 GB here, so the design is laid out
+unit by unit. The smallest top with every
 unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has 248,218
 cells, and the engine alone has 81,041 at its defaults and had 84,777 at the
 layout build's sizes before its recursion unit registered its ports, all above
@@ -176,10 +181,9 @@ that size. The smaller window, LLR width and block length of that build did not
 make the engine smaller, because most of its cells are in its three recursion
 units, its boundary store and its control, and smaller sizes have not been
 tried. The units of that top other than the engine are laid out alone at its
-sizes (`PNR_UNITS`, `make pnr-unit-<module>`), and of the engine its recursion
-unit `atd_acs`, which holds the one-cycle add-compare-select loop, at its
-defaults (`PNR_ENGINE_UNITS`, `make pnr-engine-<module>`). The whole top and
-the whole engine remain available as `PNR_CONFIGS=layout` and
+sizes, and of the engine its recursion unit `atd_acs`, which holds the
+one-cycle add-compare-select loop, alone at its defaults. The whole top and
+the flat engine remain available as `PNR_CONFIGS=layout` and
 `PNR_CONFIGS=engine` for a machine with more memory.
 
 The whole engine at its defaults is laid out hierarchically by `make pnr-hier`
