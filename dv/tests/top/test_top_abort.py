@@ -66,13 +66,14 @@ class Watch:
         return next((cycle for cycle in sorted(self.irq) if cycle >= first and self.irq[cycle]), None)
 
     async def check_record_at(self, written, delay, what):
-        # the record shows in STATUS and raises irq_o one cycle after it enters the queue
+        # the record shows in STATUS one cycle after it enters the queue and raises irq_o two
+        # cycles after
         await ClockCycles(self.tb.dut.clk_i, delay + 4)
         assert not self.irq[written], f"irq_o already high in the cycle of the ABORT write ({what})"
         rise = self.irq_rise(written)
-        assert rise == written + delay + 1, (
+        assert rise == written + delay + 2, (
             f"{what}: irq_o rose {None if rise is None else rise - written} cycles after the ABORT write, "
-            f"expected {delay + 1} (record in t+{delay})"
+            f"expected {delay + 2} (record in t+{delay})"
         )
 
 

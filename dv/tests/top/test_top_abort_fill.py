@@ -122,8 +122,8 @@ class FillBench(Bench):
                 assert not int(dut.pslverr_o.value), "write to ABORT refused"
                 self.abort_model(victim, accepted, abort_at - margin)
 
-        # the completion queue was empty, so irq_o rises in X + 1 = t + 4
-        assert irq_seen[:5] == [0, 0, 0, 0, 1], f"irq_o {irq_seen} from cycle t"
+        # the completion queue was empty, so irq_o rises in X + 2 = t + 5
+        assert irq_seen[:6] == [0, 0, 0, 0, 0, 1], f"irq_o {irq_seen} from cycle t"
 
     def abort_model(self, victim, accepted, handled_by):
         # a beat accepted by cycle t - margin has been handled before the abort

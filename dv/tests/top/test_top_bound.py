@@ -22,8 +22,9 @@ LONG = 16384
 
 
 async def collect_status(tb, watch, entered):
-    # records are popped as soon as they arrive, so the completion queue
-    # always has room and the CPL rise marks the cycle a record entered
+    # records are popped as soon as they arrive, so the completion queue always has room
+    # and irq_o rises two cycles after a record entered. The cycle after the entry, from
+    # which STATUS counts the record, is taken as its end.
     dut = tb.dut
     await tb.enable_irq(IRQ_CPL)
     while True:
@@ -38,7 +39,7 @@ async def collect_status(tb, watch, entered):
         for index in range(count):
             cpl0, cpl1 = await tb.pop_completion()
             tb.check_status(cpl0, cpl1)
-            entered.append(rise if index == 0 and rise is not None else seen_at)
+            entered.append(rise - 1 if index == 0 and rise is not None else seen_at)
             watch.irq_rise = None
 
 

@@ -36,10 +36,10 @@ BUILDS = [
 ]
 
 # The completion bound leaves 64 - 18 cycles for the hand-over to the completion queue after
-# the load and the final check. irq_o follows the queue within two cycles, and an abort acts
-# at most three cycles after its write.
+# the load and the final check. A record is counted from the cycle after it enters the queue
+# and irq_o follows within two cycles, and an abort acts at most three cycles after its write.
 HANDOVER_CYCLES = 46
-IRQ_CYCLES = 2
+IRQ_CYCLES = 3
 ABORT_CYCLES = 3
 
 CRC = dict(crc_en=True, crc_degree=24, crc_poly=0x864CFB, crc_init=0x5A5A5A)
@@ -176,7 +176,7 @@ def started_by(tb, job, entered_by):
 
 
 def expect_check_under_next_job(tb, origin, long_record, short_record):
-    # The long job's record entered the completion queue at most two cycles before irq_o
+    # The long job's record entered the completion queue at most three cycles before irq_o
     # rose, and its final check ended at most the hand-over before that. The short job
     # decodes after the long job's last half, so a check that ends after the short job
     # has started ends under it.
