@@ -152,16 +152,17 @@ of each decoder and come once after the last half.
 
 Where a final check fell is confirmed at the ports where the interface
 specification allows it. The completion bound leaves 46 cycles for the
-hand-over to the completion queue after the load and the final check, and
-``irq_o`` follows the queue within two cycles, so a final check ends at most 48
-cycles before the rise of ``irq_o`` for its record. A job that converges at
-half 2 has run three halves of at least S + 3W cycles each before its passing
-check, and it decodes only after the last half of the job ahead. The long
-job's final check therefore ran under the short job when it ended after the
-popped record of the short job minus three such halves. In the aborted case a
-converged record of three halves shows that half 2 had ended when the abort
-acted, and an abort that acted (at most three cycles after its write) more
-than 48 cycles before the rise of ``irq_o`` found the check still running.
+hand-over to the completion queue after the load and the final check. A record
+is counted from the cycle after it enters the queue and ``irq_o`` follows
+within two cycles, so a final check ends at most 49 cycles before the rise of
+``irq_o`` for its record. A job that converges at half 2 has run three halves
+of at least S + 3W cycles each before its passing check, and it decodes only
+after the last half of the job ahead. The long job's final check therefore ran
+under the short job when it ended after the popped record of the short job
+minus three such halves. In the aborted case a converged record of three halves
+shows that half 2 had ended when the abort acted, and an abort that acted (at
+most three cycles after its write) more than 49 cycles before the rise of
+``irq_o`` found the check still running.
 
 The specification gives no port event for the end of a D2 half or for the
 hand-over inside the iteration controller, and it allows a packet to leave
@@ -197,11 +198,11 @@ case fails there. ``make test`` runs seed 1, where the aim holds.
 For the aborted check a twin of the job with a cap of 1 runs the same block
 first. Its only check follows the same three halves with no D2 after it, as
 the aborted job's check does, and its record gives the cycle of the pass after
-the last input beat. The abort is written (51 + ceil(K / 16)) / 2 cycles before
+the last input beat. The abort is written (52 + ceil(K / 16)) / 2 cycles before
 that cycle, because the check starts at least ceil(K / 16) cycles before the
 pass, and the write is started earlier by the host's write latency, timed by
 rewriting IRQ_ENABLE. The write therefore falls inside the check for K above
-816. The twin does not take the job's own cap of 4, because its passing check
+832. The twin does not take the job's own cap of 4, because its passing check
 would then run beside a D2, which can delay its record.
 
 ================================================================ ================================================ ===========
@@ -241,6 +242,10 @@ Completion queue full holds completions back without loss, an    ``cpl_queue: co
 aborted queued job keeps its place in STATUS
 IRQ causes against every enable combination, CPL level, STRAY    ``queues: irq_causes``                           pass
 and TBL_DONE sticky W1C
+Cycle of the ``irq_o`` rise and fall for a record entering the   ``irq: cpl_rise_and_fall``,                      pass
+empty completion queue and the pop that empties it, IRQ_ENABLE   ``enable_cleared_at_entry``,
+cleared around that entry, IRQ_ENABLE writes and W1C of STRAY    ``enable_and_clear``
+and TBL_DONE
 Every status field set by a real job                             ``queues: status_fields``                        pass
 Register offsets, CONFIG, descriptor and table fields packed     ``header: header_offsets``                       pass
 with the ``sw/atd_regs.h`` shifts
@@ -329,16 +334,17 @@ so only whole jobs are timed.
 engines with a sink that never stalls. A monitor records the cycle of every
 PUSH write, the last input beat and the last output beat of every packet, and
 the rise of ``irq_o`` with only CPL enabled. Records are popped as soon as they
-arrive, so a rise marks the cycle in which a record entered the empty
-completion queue. A record found behind another is dated by the STATUS read
-that showed it, which can only lengthen the measured time. A job starts at the
-latest of its PUSH write, its last input beat and the entry of the previous
-record. D counts every earlier packet whose last beat leaves after that start.
-The jobs are K = 2048 at a cap of 15 and -1.5 dB with the stability and CRC
-stops enabled, so they run 31 halves without converging, on a half table, then
-two K = 16384 jobs with soft output and three short jobs behind them, and a
-last job like the first. The measured and bounded cycles of every job are
-written to ``completion_times.txt`` in the build folder.
+arrive, so a rise comes two cycles after a record entered the empty completion
+queue, and the cycle before the rise, from which STATUS counts the record, is
+taken as the end of its job. A record found behind another is dated by the
+STATUS read that showed it, which can only lengthen the measured time. A job
+starts at the latest of its PUSH write, its last input beat and the entry of
+the previous record. D counts every earlier packet whose last beat leaves after
+that start. The jobs are K = 2048 at a cap of 15 and -1.5 dB with the stability
+and CRC stops enabled, so they run 31 halves without converging, on a half
+table, then two K = 16384 jobs with soft output and three short jobs behind
+them, and a last job like the first. The measured and bounded cycles of every
+job are written to ``completion_times.txt`` in the build folder.
 
 ================================================================ ============================================== ===========
 Feature or rule                                                  Test                                           Status
