@@ -7,7 +7,8 @@ that the design now carries and the test or run that covers it. A later review
 of the plan added the cases S1 to S5. Where the covering test does not exist
 yet, the row says so. A review of the hold registers that give the extrinsic
 memory networks a registered ready added T1 to T3. No case failed there, so
-these rows record the cases most at risk and what covers them.
+these rows record the cases most at risk and what covers them. A review of the
+finished block's outputs, constraints and layout gate added U1 to U3.
 
 Findings
 --------
@@ -188,6 +189,33 @@ Findings
        cycles in every half with and without the hold registers.
      - ``test_atd_xmem`` (random_permutation, window_hotspot, half_hotspot)
        and ``test_top_bound`` (completion_within_bound)
+   * - U1
+     - ``irq_o`` was the OR of the enabled causes, taken from the completion
+       queue's count compare. When a second record entered, or IRQ_ENABLE was
+       cleared in the cycle a record entered, the gates could pulse within the
+       cycle, and a receiver that synchronizes ``irq_o`` to another clock would
+       take the pulse for an edge.
+     - serious
+     - ``irq_o`` leaves a flop that holds the same function, one cycle later.
+       Every other output of both tops that may be sampled on another clock
+       already leaves a flop.
+     - ``test_top_irq`` (cpl_rise_and_fall, enable_cleared_at_entry,
+       enable_and_clear) and ``make gate``
+   * - U2
+     - The minimum output delay of +20 ps required data at an output only 20
+       ps before the clock edge, 40 ps looser than the far flop's hold time
+       that the constraints mean to charge.
+     - moderate
+     - The minimum output delay is -20 ps.
+     - The unit layouts of ``make pnr``
+   * - U3
+     - ``make pnr`` laid out the engine only through its recursion unit, so it
+       passed without the engine's boundary store, window buffers and
+       neighbour ports.
+     - moderate
+     - ``make pnr`` runs ``make pnr-hier``, the whole engine around its
+       hardened recursion blocks.
+     - ``make pnr``
 
 LDPC decoder
 ------------
