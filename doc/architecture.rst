@@ -110,7 +110,8 @@ to its own bank, at the step offset divided by 16. Each bank has one writer.
 Neighbouring engines: engine p hands its end-of-segment alpha to engine p+1,
 engine p+1 hands the betas at the starts of its first two windows to engine p,
 and engine p+1 copies the branch inputs of its first window into engine p's
-boundary buffer while it fills that window.
+boundary buffer while it fills that window. The alpha and beta outputs to the
+neighbours are driven directly from flops of the boundary store.
 
 Window schedule
 ---------------

@@ -58,6 +58,7 @@ module atd_bound_store
 
   cap_tag_t beta_tag_q[2];
   cap_tag_t alpha_tag_q[2];
+  bound_vec_t beta_bound_d;
   bound_vec_t beta_bound_q;
   bound_vec_t alpha_bound_q;
 
@@ -92,10 +93,10 @@ module atd_bound_store
   end
 
   // conversion a cycle after the capture, so the acs step and the relative sum never share a cycle
+  assign beta_bound_d = beta_tag_q[0].valid ? to_bound(relative(beta_cap_vec_i)) : beta_bound_q;
+
   always_ff @(posedge clk_i) begin
-    if (beta_tag_q[0].valid) begin
-      beta_bound_q <= to_bound(relative(beta_cap_vec_i));
-    end
+    beta_bound_q <= beta_bound_d;
     if (alpha_tag_q[0].valid) begin
       alpha_bound_q <= to_bound(relative(alpha_cap_vec_i));
     end
@@ -188,34 +189,62 @@ module atd_bound_store
   // With one window per segment, the beta the previous engine needs one window past this
   // segment is the next engine's window 0 beta, so it is passed on as this engine's window 1.
   logic own_beta;
+  logic own_beta_d;
+  logic relay_valid_d;
   logic relay_valid_q;
+  bound_vec_t relay_d;
   bound_vec_t relay_q;
+  logic nbr_beta_valid_q;
+  logic nbr_beta_sel_q;
+  bound_vec_t nbr_beta_q;
 
-  assign own_beta = beta_tag_q[1].valid && beta_tag_q[1].win < win_num_t'(2);
+  assign own_beta   = beta_tag_q[1].valid && beta_tag_q[1].win < win_num_t'(2);
+  assign own_beta_d = beta_tag_q[0].valid && beta_tag_q[0].win < win_num_t'(2);
 
+  always_comb begin
+    relay_valid_d = relay_valid_q;
+    if (start_i) begin
+      relay_valid_d = 1'b0;
+    end else if (nbr_beta_valid_i && !nbr_beta_sel_i && single_window_i) begin
+      relay_valid_d = 1'b1;
+    end else if (!own_beta) begin
+      relay_valid_d = 1'b0;
+    end
+  end
+
+  assign relay_d = nbr_beta_valid_i && !nbr_beta_sel_i ? nbr_beta_i : relay_q;
+
+  // The neighbour beta outputs are loaded a cycle early from the next-state values, to keep the
+  // tag compare and the select off the path to the engine's ports.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      relay_valid_q <= 1'b0;
-    end else if (start_i) begin
-      relay_valid_q <= 1'b0;
-    end else if (nbr_beta_valid_i && !nbr_beta_sel_i && single_window_i) begin
-      relay_valid_q <= 1'b1;
-    end else if (!own_beta) begin
-      relay_valid_q <= 1'b0;
+      relay_valid_q    <= 1'b0;
+      nbr_beta_valid_q <= 1'b0;
+      nbr_beta_sel_q   <= 1'b1;
+    end else begin
+      relay_valid_q    <= relay_valid_d;
+      nbr_beta_valid_q <= own_beta_d || relay_valid_d;
+      nbr_beta_sel_q   <= own_beta_d ? beta_tag_q[0].win[0] : 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (nbr_beta_valid_i && !nbr_beta_sel_i) begin
-      relay_q <= nbr_beta_i;
-    end
+    relay_q    <= relay_d;
+    nbr_beta_q <= own_beta_d ? beta_bound_d : relay_d;
   end
 
   assign nbr_alpha_valid_o = alpha_tag_q[1].valid;
   assign nbr_alpha_o = alpha_bound_q;
-  assign nbr_beta_valid_o = own_beta || relay_valid_q;
-  assign nbr_beta_sel_o = own_beta ? beta_tag_q[1].win[0] : 1'b1;
-  assign nbr_beta_o = own_beta ? beta_bound_q : relay_q;
+  assign nbr_beta_valid_o = nbr_beta_valid_q;
+  assign nbr_beta_sel_o = nbr_beta_sel_q;
+  assign nbr_beta_o = nbr_beta_q;
+
+  // neighbour outputs against the current selection
+  `ATD_ASSERT(BetaValidMatchesSelect, nbr_beta_valid_o == (own_beta || relay_valid_q), clk_i,
+              rst_ni)
+  `ATD_ASSERT(BetaSelMatchesSelect, nbr_beta_sel_o == (own_beta ? beta_tag_q[1].win[0] : 1'b1),
+              clk_i, rst_ni)
+  `ATD_ASSERT(BetaMatchesSelect, nbr_beta_o == (own_beta ? beta_bound_q : relay_q), clk_i, rst_ni)
 
   `ATD_ASSERT(OneRelayAtATime,
               nbr_beta_valid_i && !nbr_beta_sel_i && single_window_i |-> !relay_valid_q, clk_i,
