@@ -113,7 +113,9 @@ killed by the new tests in ``dv/tests/top/test_top_mutants.py``, one was proved
 equivalent with eqy and one is waived. The line of the ninth, M29, was removed
 later, and M33 was drawn in its place. The line of M09 went when the recursion unit
 started to read its branch selects from a registered copy, and M34 was drawn in
-its place.
+its place. The line of M11 went when the neighbour beta outputs of the boundary
+store were registered, and M35 was drawn in its place. M35 survived and is
+waived as equivalent.
 
 ===== ===== ======== ======== ============ ============ ===========================
 Id    Unit  Class    Operator First run    Final        Test
@@ -128,7 +130,7 @@ M07   ilv   control  const    killed       killed       ``top_tables``
 M08   ilv   datapath const    survived     waived       none
 M09   siso  datapath index    killed       removed      none
 M10   siso  datapath zero     killed       killed       ``atd_siso[2-64-8-1024]``
-M11   siso  control  logic    killed       killed       ``atd_siso[2-64-8-1024]``
+M11   siso  control  logic    killed       removed      none
 M12   siso  control  gt       survived     equivalent   eqy on ``atd_ext_out``
 M13   siso  datapath eq       killed       killed       ``atd_siso[1-16-5-2048]``
 M14   siso  control  zero     killed       killed       ``atd_siso[1-16-5-2048]``
@@ -152,6 +154,7 @@ M31   out   control  zero     killed       killed       ``top_stopping``
 M32   xmem  datapath zero     killed       killed       ``atd_xmem[1-32-512]``
 M33   regs  control  logic    killed       killed       ``top_registers``
 M34   siso  datapath eq       killed       killed       ``atd_siso[1-16-5-2048]``
+M35   siso  control  eq       survived     waived       none
 ===== ===== ======== ======== ============ ============ ===========================
 
 Names starting with ``top_`` are ``dv/tests/top/test_<name>.py`` at
@@ -161,9 +164,9 @@ Names starting with ``top_`` are ``dv/tests/top/test_<name>.py`` at
 Each row runs the cheapest test known to kill it. The engine rows were drawn
 against ``atd_siso[2-64-8-1024]``, and M13, M14, M16 and M34 are also killed
 by the one-engine build ``atd_siso[1-16-5-2048]``, which compiles in about half
-the time. M10, M11 and M15 survive at one engine, because their lines only act
+the time. M10 and M15 survive at one engine, because their lines only act
 between neighbouring engines, so they keep the two-engine build and run only
-its cocotb test ``algorithms_and_scales``, which fails on all three within a
+its cocotb test ``algorithms_and_scales``, which fails on both within a
 few seconds, where a hung decoder holds the others until their watchdogs
 expire. M18 and M32 are killed by the smallest memory build,
 ``atd_xmem[1-32-512]``. The rows of
@@ -221,6 +224,16 @@ M08    Equivalent. ``issued_all_q`` is read only in ``StLoad``, and the only
        unmatched it fails on ``req_ready_o``, because the state is then a
        free input of the partition and the invariant spans the
        ``StPrepare`` cycles.
+M35    Equivalent. The trellis selects and the LLR tree wiring of
+       ``atd_siso_ctrl`` are read only by the recursion steps and the LLR
+       leaves, which run in ``StRun``. The mutant skips the load in
+       ``StBase`` and loads the same ``cfg_q`` in ``StRel`` and every
+       later state, so the copies in the recursion units hold the new
+       half's values from the fourth cycle after ``half_start``, at least
+       a window before the first step. Every engine test and
+       ``top_blocks``, ``top_random`` and ``top_engines8`` pass with the
+       mutant. ``atd_siso_ctrl`` alone is not equivalent, because its
+       wiring outputs differ while the engine is idle and in ``StBase``.
 ====== ==================================================================
 
 Run time

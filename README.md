@@ -320,8 +320,8 @@ measured on the release RTL unless the row says otherwise.
 | Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +134.0 ps at WC, worst hold +25.4 ps at BC). `atd_acs`, the engine's recursion unit with the one-cycle add-compare-select loop, meets them at the engine's defaults (+204.8 ps at WC) after its ports were registered. The input stage met setup after global routing (+5.6 ps at WC), and its detailed routing has not finished. The whole engine, laid out around hardened recursion blocks that pass every criterion (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC), missed setup by 293.0 ps at WC after global routing on its `nbr_beta_o` output ports only, and was not routed | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
 | Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,095.6 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
 | Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (244,196 cells, 26 macros) | `make gate` |
-| RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,490) and branches (888) after exclusions, all 32 cover points hit | `make coverage` |
-| Mutants | 30 faults, at most two waived | 28 killed, 1 proved equivalent (M12), 1 waived (M08). M09 left the table with its line and M34 was drawn in its place | `make mutants` |
+| RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,496) and branches (891) after exclusions, all 32 cover points hit | `make coverage` |
+| Mutants | 30 faults, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M08, M35). M09 and M11 left the table with their lines, and M34 and M35 were drawn in their places | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 25 tasks proved, one of them bounded (write network at four engines, depth 6, beside its unbounded proof), and one bounded search that shows the read offer bound of 4 cycles is reached at two engines. Both networks are proved at two, four and eight engines, their count checks at two and four | `make formal` |
 
 Every unit alone at the parameters of the full-size build, at the slow corner
