@@ -174,7 +174,7 @@ engine at its defaults around its two hardened recursion blocks
 (`make pnr-hier`), and then runs `make gate`. It fails when any layout misses
 a criterion. About 60,000 cells take 18 GB here, so the design is laid out
 unit by unit. The smallest top with every
-unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has 244,196
+unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has 246,440
 cells, and the engine alone has 81,041 at its defaults and had 84,777 at the
 layout build's sizes before its recursion unit registered its ports, all above
 that size. The smaller window, LLR width and block length of that build did not
@@ -291,13 +291,13 @@ X in unwritten state passes through gates whose RTL ignores it (the engine's
 branch sum in the first half, which the RTL sets to zero, and its forward
 metric load), so the netlist would show X where the hardware result is defined.
 Every macro word read before it is written is logged. All four runs pass on the
-netlist of the release RTL (244,196 cells, 26 macros). In each draw 24,423 of
+netlist of the release RTL (246,440 cells, 26 macros). In each draw 24,423 of
 the 24,900 flops without reset are still X after the table load, no macro word
 is X, and 40 words of the window buffers' response arrays are read before any
 write. These reads fall in the job's first half, in which the response arrays
-are not written and the RTL discards their data. The whole target took 21 min
-40 s here (22.1 CPU-minutes, 13 min of it synthesis) at a peak of 2.7 GB while
-a layout ran on the machine.
+are not written and the RTL discards their data. The whole target took 27 min
+18 s here (17.7 CPU-minutes) at a peak of 2.7 GB while a layout and a test run
+shared the machine.
 
 ## Release 1.0
 
@@ -319,7 +319,7 @@ measured on the release RTL unless the row says otherwise.
 | Cells at full size, before placement | none stated | 803,174 cells, among them 91,403 flops and 228 macros | `make synth` |
 | Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +134.0 ps at WC, worst hold +25.4 ps at BC). `atd_acs`, the engine's recursion unit with the one-cycle add-compare-select loop, meets them at the engine's defaults (+204.8 ps at WC) after its ports were registered. The input stage met setup after global routing (+5.6 ps at WC), and its detailed routing has not finished. The whole engine, laid out around hardened recursion blocks that pass every criterion (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC), missed setup by 293.0 ps at WC after global routing on its `nbr_beta_o` output ports only, and was not routed | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
 | Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,095.6 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
-| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (244,196 cells, 26 macros) | `make gate` |
+| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (246,440 cells, 26 macros) | `make gate` |
 | RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,496) and branches (891) after exclusions, all 32 cover points hit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M08, M35). M09 and M11 left the table with their lines, and M34 and M35 were drawn in their places | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 25 tasks proved, one of them bounded (write network at four engines, depth 6, beside its unbounded proof), and one bounded search that shows the read offer bound of 4 cycles is reached at two engines. Both networks are proved at two, four and eight engines, their count checks at two and four | `make formal` |
@@ -356,7 +356,7 @@ worst path is that loop.
   attempt stopped in clock tree synthesis, and its second reached global
   routing with -293.0 ps at WC on the `nbr_beta_o` output ports and was
   stopped in detailed routing. Its register-to-register paths met timing. The
-  fix named under Layout has not been made. The whole reduced top (244,196
+  fix named under Layout has not been made. The whole reduced top (246,440
   cells with 26 macros at `ATD_CONFIG=layout`) is larger than the 60,000 cells
   that take 18 GB here, so it has not been laid out whole.
 - The gate-level bit-exact job is checked under three seeded power-up draws of
