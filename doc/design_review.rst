@@ -8,7 +8,9 @@ of the plan added the cases S1 to S5. Where the covering test does not exist
 yet, the row says so. A review of the hold registers that give the extrinsic
 memory networks a registered ready added T1 to T3. No case failed there, so
 these rows record the cases most at risk and what covers them. A review of the
-finished block's outputs, constraints and layout gate added U1 to U3.
+finished block's outputs, constraints and layout gate added U1 to U3, and a
+review of the engine's registered neighbour outputs added U4, in which no case
+failed.
 
 Findings
 --------
@@ -216,6 +218,21 @@ Findings
      - ``make pnr`` runs ``make pnr-hier``, the whole engine around its
        hardened recursion blocks.
      - ``make pnr``
+   * - U4
+     - The engine's neighbour beta outputs leave flops loaded a cycle early
+       from the next state of the beta tag, the converted beta and the relay.
+       Cases: reset and the first cycles after it, ``start_i`` with a capture
+       or a relay, a one-window segment that relays, a neighbour's beta in the
+       cycle of the own tag, back-to-back halves.
+     - none
+     - None needed. Valid and select equal the earlier selects in every cycle
+       and the data in every cycle with valid high. Only while reset is
+       asserted can the data differ, with valid low, and no receiver reads it
+       then. A miter of both versions with every input free was proved by abc
+       pdr, outside CI.
+     - ``BetaValidMatchesSelect``, ``BetaSelMatchesSelect`` and
+       ``BetaMatchesSelect`` in every engine and top-level test, and
+       ``make throughput``
 
 LDPC decoder
 ------------

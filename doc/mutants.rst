@@ -233,7 +233,8 @@ M35    Equivalent. The trellis selects and the LLR tree wiring of
        a window before the first step. Every engine test and
        ``top_blocks``, ``top_random`` and ``top_engines8`` pass with the
        mutant. ``atd_siso_ctrl`` alone is not equivalent, because its
-       wiring outputs differ while the engine is idle and in ``StBase``.
+       wiring outputs differ while the engine is idle, in ``StBase`` and in
+       ``StRel``.
 ====== ==================================================================
 
 Run time
