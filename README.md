@@ -173,14 +173,12 @@ layout build's sizes (`make pnr-unit-<module>`), the engine's recursion unit
 engine at its defaults around its two hardened recursion blocks
 (`make pnr-hier`), and then runs `make gate`. It fails when any layout misses
 a criterion. About 60,000 cells take 18 GB here, so the design is laid out
-unit by unit. The smallest top with every
-unit (2 engines, W = 16, L = 5, 64-bit blocks, `ATD_CONFIG=layout`) has 246,440
-cells, and the engine alone has 81,041 at its defaults and had 84,777 at the
-layout build's sizes before its recursion unit registered its ports, all above
-that size. The smaller window, LLR width and block length of that build did not
-make the engine smaller, because most of its cells are in its three recursion
-units, its boundary store and its control, and smaller sizes have not been
-tried. The units of that top other than the engine are laid out alone at its
+unit by unit. The smallest top with every unit (2 engines, W = 16, L = 5,
+64-bit blocks, `ATD_CONFIG=layout`) has 246,440 cells, and the engine alone has
+83,953 at its defaults, both above that size. The smaller window, LLR width and
+block length of that build do not make the engine much smaller, because most of
+its cells are in its three recursion units, its boundary store and its control,
+and smaller sizes have not been tried. The units of that top other than the engine are laid out alone at its
 sizes, and of the engine its recursion unit `atd_acs`, which holds the
 one-cycle add-compare-select loop, alone at its defaults. The whole top and
 the flat engine remain available as `PNR_CONFIGS=layout` and
@@ -329,7 +327,7 @@ before placement. The engine row is one of the eight engines.
 
 | Unit | Module | Cells | Flops | Macros | Worst setup slack | Target that measured it |
 |---|---|---|---|---|---|---|
-| Engine | `atd_siso` | 81,041 | 8,284 | 16 | +253.4 ps | `make synth SYNTH_DESIGN=atd_siso` |
+| Engine | `atd_siso` | 83,953 | 8,450 | 16 | +165.6 ps | `make synth SYNTH_DESIGN=atd_siso` |
 | Recursion unit of the engine | `atd_acs` | 11,304 | 606 | 0 | +504.1 ps | `make synth SYNTH_DESIGN=atd_acs` |
 | Extrinsic memories and networks | `atd_xmem` | 87,106 | 16,231 | 16 | +556.5 ps | `make synth SYNTH_DESIGN=atd_xmem` |
 | Input stage | `atd_in_stage` | 46,011 | 5,772 | 16 | +164.8 ps | `make synth SYNTH_DESIGN=atd_in_stage` |
@@ -341,8 +339,9 @@ before placement. The engine row is one of the eight engines.
 The worst unit paths run from an input port to an output port, with 40 % of
 the cycle outside the unit at each end, so they are pessimistic for paths
 between two units. The engine's worst path runs from its engine index input to
-its segment base register, and its worst register-to-register path is its
-forward ACS loop at +508.8 ps. The recursion unit registers its ports, so its
+its segment base register, and its worst register-to-register path, at
++549.3 ps, is in the add-compare-select step of its acquisition recursion
+unit. The recursion unit registers its ports, so its
 worst path is that loop.
 
 ## Known issues
