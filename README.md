@@ -176,7 +176,7 @@ a criterion. About 60,000 cells take 18 GB here, so the design is laid out
 unit by unit. The smallest top with every unit (2 engines, W = 16, L = 5,
 64-bit blocks, `ATD_CONFIG=layout`) has 246,440 cells, and the engine alone has
 83,953 at its defaults, both above that size. The smaller window, LLR width and
-block length of that build do not make the engine much smaller, because most of
+block length of that build did not make the engine smaller, because most of
 its cells are in its three recursion units, its boundary store and its control,
 and smaller sizes have not been tried. The units of that top other than the engine are laid out alone at its
 sizes, and of the engine its recursion unit `atd_acs`, which holds the
