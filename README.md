@@ -334,7 +334,7 @@ before placement. The engine row is one of the eight engines.
 | Interleaver | `atd_ilv` | 4,864 | 835 | 20 | +461.3 ps | `make synth SYNTH_DESIGN=atd_ilv` |
 | Iteration controller | `atd_iter_ctrl` | 10,428 | 1,561 | 0 | +267.2 ps | `make synth SYNTH_DESIGN=atd_iter_ctrl` |
 | Output stage | `atd_out_stage` | 10,768 | 853 | 48 | +282.4 ps | `make synth SYNTH_DESIGN=atd_out_stage` |
-| Registers and queues | `atd_regs` | 25,958 | 4,754 | 0 | +445.6 ps | `make synth SYNTH_DESIGN=atd_regs` |
+| Registers and queues | `atd_regs` | 24,480 | 4,725 | 0 | +424.0 ps | `make synth SYNTH_DESIGN=atd_regs` |
 
 The worst unit paths run from an input port to an output port, with 40 % of
 the cycle outside the unit at each end, so they are pessimistic for paths
