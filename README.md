@@ -142,7 +142,9 @@ after 45.8 min of wall time and 142.6 CPU-minutes. The mutant runner now
 removes each row's build once the row has its result, which it had kept
 (about 8 GB for both tables), and `make mutants` from the final commit on
 eight cores then passed both tables of 30 rows in 7.3 min of wall time and
-53.9 CPU-minutes, leaving 112 MB in `build/mutants`.
+53.9 CPU-minutes, leaving 112 MB in `build/mutants`. A later clean run of `.ci/run`
+from an empty HOME on all eight cores, while a layout ran beside it, passed in
+22.4 min of wall time and 78.3 CPU-minutes (263 tests passed, 1 skipped).
 
 ## Synthesis
 
@@ -216,59 +218,54 @@ missing report, figure or line that it cannot parse, and on a failed criterion.
 
 | Unit | Sizes | Cells | Area | Routed nets, DRC | Setup WNS, WC and BC | Worst hold, WC and BC | Wall time, peak memory | Target that measured it |
 |---|---|---|---|---|---|---|---|---|
-| Interleaver `atd_ilv` | 2 engines, W = 16, 64-bit blocks | 7,253 | 970.1 µm² | 6,838, 0 | +442.2 ps, +825.6 ps | +65.7 ps, +33.8 ps | 66 min, 3.5 GB | `make pnr-unit-atd_ilv` |
-| Extrinsic memories and networks `atd_xmem` | 2 engines, W = 16, 64-bit blocks | 13,219 | 1,846.8 µm² | 12,452, 0 | +432.3 ps, +790.8 ps | +59.7 ps, +25.4 ps | 54 min, 5.3 GB | `make pnr-unit-atd_xmem` |
-| Iteration controller `atd_iter_ctrl` | 2 engines, W = 16, 64-bit blocks | 13,231 | 1,770.6 µm² | 12,684, 0 | +196.6 ps, +296.3 ps | +66.3 ps, +31.0 ps | 29 min, 7.2 GB | `make pnr-unit-atd_iter_ctrl` |
-| Registers and queues `atd_regs` | 2 engines, W = 16, 64-bit blocks | 28,770 | 4,095.6 µm² | 27,516, 0 | +134.0 ps, +649.1 ps | +80.4 ps, +36.6 ps | 164 min, 10.2 GB | `make pnr-unit-atd_regs` |
-| Output stage `atd_out_stage` | 2 engines, W = 16, 64-bit blocks | 15,374 | 2,045.2 µm² | 14,882, 0 | +162.1 ps, +278.9 ps | +81.0 ps, +35.9 ps | 57 min, 5.1 GB | `make pnr-unit-atd_out_stage` |
-| Recursion unit `atd_acs`, first attempt, ports not registered | engine defaults | 16,290 | 1,690.1 µm² | 15,976, 0 | -769.0 ps, -165.4 ps | +62.1 ps, +38.6 ps | 51 min, 4.8 GB | `make pnr-engine-atd_acs` on the earlier RTL |
-| Recursion unit `atd_acs`, second attempt, registered ports | engine defaults | 14,345 | 1,590.8 µm² | 13,986, 0 | +204.8 ps, +857.9 ps | +79.0 ps, +42.6 ps | 30 min, 5.2 GB | `make pnr-engine-atd_acs` |
-| Forward recursion block `atd_acs_fwd`, routed up to M5 | engine defaults | 14,128 | 1,566.4 µm² | 13,771, 0 | +271.1 ps, +857.7 ps | +66.5 ps, +42.4 ps | 45 min, 4.4 GB | `make pnr-block-atd_acs_fwd` in `make pnr-hier` |
-| Backward recursion block `atd_acs_bwd`, routed up to M5 | engine defaults | 14,880 | 1,653.8 µm² | 14,499, 0 | +261.6 ps, +877.1 ps | +70.6 ps, +42.8 ps | 77 min, 4.6 GB | `make pnr-block-atd_acs_bwd` in `make pnr-hier` |
-| Engine `atd_siso` around the three blocks, first attempt | engine defaults | 53,557 in synthesis, three of them blocks | not reached | not routed: detailed placement failed in clock tree synthesis | not reached | not reached | 2 h 48 min with both blocks, 4.9 GB | `make pnr-hier` on an earlier floorplan |
-| Engine `atd_siso` around the three blocks, second attempt | engine defaults | 53,557 in synthesis, 71,417 after global routing | 25,331 µm² | not routed: detailed routing stopped when the session that ran it ended | -293.0 ps at WC after global routing (TNS -820.4 ps), BC not reached | not reached | 73 min up to global routing, 2.3 GB | `make pnr-hier` |
-| Input stage `atd_in_stage`, first attempt, unfinished | 2 engines, W = 16, 64-bit blocks | 33,736 in synthesis, 39,189 after global routing | not reached | not routed: stopped in the fourth pass of detailed routing, with 1,233 violations left after the third | +5.6 ps at WC after global routing, TNS 0, BC not reached | not reached | 81 min up to global routing, then 2 h 24 min of detailed routing at up to 12.5 GB | `make pnr-unit-atd_in_stage` |
+| Interleaver `atd_ilv` | 2 engines, W = 16, 64-bit blocks | 7,227 | 967.7 µm² | 6,797, 0 | +438.2 ps, +819.9 ps | +65.5 ps, +32.7 ps | 7 min, 4.9 GB | `make pnr-unit-atd_ilv` |
+| Extrinsic memories and networks `atd_xmem` | 2 engines, W = 16, 64-bit blocks | 13,219 | 1,846.8 µm² | 12,452, 0 | +432.3 ps, +790.8 ps | +59.7 ps, +25.4 ps | 15 min, 5.9 GB | `make pnr-unit-atd_xmem` |
+| Iteration controller `atd_iter_ctrl` | 2 engines, W = 16, 64-bit blocks | 13,231 | 1,770.6 µm² | 12,684, 0 | +196.6 ps, +296.3 ps | +66.3 ps, +31.0 ps | 10 min, 7.9 GB | `make pnr-unit-atd_iter_ctrl` |
+| Registers and queues `atd_regs` | 2 engines, W = 16, 64-bit blocks | 29,646 | 4,129.2 µm² | 28,409, 0 | +81.7 ps, +620.6 ps | +81.9 ps, +37.5 ps | 42 min, 11.2 GB | `make pnr-unit-atd_regs` |
+| Output stage `atd_out_stage` | 2 engines, W = 16, 64-bit blocks | 15,374 | 2,045.2 µm² | 14,882, 0 | +162.1 ps, +278.9 ps | +81.0 ps, +35.9 ps | 10 min, 6.2 GB | `make pnr-unit-atd_out_stage` |
+| Recursion unit `atd_acs` | engine defaults | 14,345 | 1,590.8 µm² | 13,986, 0 | +204.8 ps, +857.9 ps | +79.0 ps, +42.6 ps | 17 min, 5.9 GB | `make pnr-engine-atd_acs` |
+| Forward recursion block `atd_acs_fwd`, routed up to M5 | engine defaults | 14,128 | 1,566.4 µm² | 13,771, 0 | +271.1 ps, +857.7 ps | +66.5 ps, +42.4 ps | 9 min, 5.7 GB | `make pnr-block-atd_acs_fwd` in `make pnr-hier` |
+| Backward recursion block `atd_acs_bwd`, routed up to M5 | engine defaults | 14,880 | 1,653.8 µm² | 14,499, 0 | +261.6 ps, +877.1 ps | +70.6 ps, +42.8 ps | 9 min, 6.0 GB | `make pnr-block-atd_acs_bwd` in `make pnr-hier` |
+| Engine `atd_siso` around the three blocks, third attempt | engine defaults | 52,791 in synthesis, three of them blocks, 79,048 after global routing | 25,271.8 µm² after global routing | not routed: detailed routing stopped unfinished in its second pass, after the first left 19,281 violations | +11.1 ps after global routing, TNS 0 | +21.9 ps after global routing | 29 min up to global routing, then 54 min of detailed routing over two runs at over 23 GB | `make pnr-hier` |
+| Engine `atd_siso` around the three blocks, second attempt, earlier RTL and constraints | engine defaults | 53,557 in synthesis, 71,417 after global routing | 25,331 µm² | not routed: detailed routing stopped when the session that ran it ended | -293.0 ps at WC after global routing (TNS -820.4 ps), BC not reached | not reached | 73 min up to global routing, 2.3 GB | `make pnr-hier` |
+| Engine `atd_siso` around the three blocks, first attempt, earlier RTL and constraints | engine defaults | 53,557 in synthesis, three of them blocks | not reached | not routed: detailed placement failed in clock tree synthesis | not reached | not reached | 2 h 48 min with both blocks, 4.9 GB | `make pnr-hier` on an earlier floorplan |
+| Input stage `atd_in_stage`, earlier constraints, unfinished | 2 engines, W = 16, 64-bit blocks | 33,736 in synthesis, 39,189 after global routing | not reached | not routed: stopped in the fourth pass of detailed routing, with 1,233 violations left after the third | +5.6 ps at WC after global routing, TNS 0, BC not reached | not reached | 81 min up to global routing, then 2 h 24 min of detailed routing at up to 12.5 GB | `make pnr-unit-atd_in_stage` |
 
-The interleaver, the extrinsic memories with their networks, the iteration
-controller, the register file and the output stage pass every criterion. The
-recursion unit failed setup in its first layout only on paths from its input
-ports (worst `branch_i` to `next_o` through the whole add-compare-select step),
-which carried the SDC's budget of 40 % of the cycle at both ends, while its
-loop had +512.5 ps at WC. In the engine each of those ports faced a register with no
-logic between, so the branch register, the step result register and copies of
-the trellis selects and the max-log flag moved into the unit, with no change of
-latency. In its second layout every port meets a register of the unit, and it
-passes every criterion. Its worst path at WC runs from the copy of the trellis
-selects through the step into the metric registers. Both blocks of the
-hierarchical engine pass every criterion with their routing held below M6, and
-their worst paths at WC run between registers. The output stage's first
-layout stopped in clock tree synthesis at the old hold buffer limit, and its
-second, with the raised limit, passes with +709.7 ps between registers at WC.
-The input stage's first layout met setup after global routing with +5.6 ps at
-WC. Its detailed routing, slowed by the machine's load, was stopped in its
-fourth pass when the disk filled up and the jobs on it were ended, so it has
-no routed figures. The wall times were measured while other jobs loaded the machine,
-and the register file's routing took 101 min of its 164 and the output stage's
-44 min of its 57.
+The rows marked as earlier were run with a minimum output delay of +20 ps,
+which charged 40 ps too little for hold at every output, and the engine's on
+the RTL before its neighbour beta outputs were registered. Every other row was
+measured on the release RTL with the current constraints, one layout at a time
+with `PNR_CORES=8` on this eight-core machine while tests ran beside it. Each
+of those units and both blocks pass every criterion. In the recursion unit and
+both blocks the worst path at WC runs between registers, and in the other units
+it starts or ends at a port, whose budget of 40 % of the cycle outside the unit
+is pessimistic for a path between two units. The recursion unit registers
+every port, and the blocks route below M6. A layout of the input stage with the
+current constraints was stopped after placement to give the machine to the
+engine's, so the input stage has no figures under them.
 
-The whole engine was laid out hierarchically twice, and neither attempt
-finished. The first stopped in clock tree synthesis, where detailed placement
-could not legalize the input and hold buffers near the blocks. For the second
-the clock pin moved to the middle of the top edge and the bottom margin widened.
-It reached global routing with every register-to-register path met, the worst
-at +26.8 ps into the boundary store's tag, and failed setup only on output
-ports: the worst, -293.0 ps, runs from the boundary store's beta tag through the
-window compare and the output select to `nbr_beta_o`, arriving at 1,418 ps
-against a required 1,125 ps. The clock insertion delay takes 425 ps of it,
-which the SDC's output budget of 40 % of the cycle does not see, and the
-buffer, the wire to the pin at the die edge and the output buffer take 536 ps. In the top this port feeds the next engine's
-`recv_beta_q` and `relay_q` registers directly, whose clock tree is balanced
-with the sender's. Its detailed routing was stopped after 33 min, when the
-session that ran it ended, so it has no routed figures. Its input ports
-`nbr_beta_i` also exceed the maximum slew from the pin at WC. The fix in the RTL
-is to send `nbr_beta_o`, `nbr_beta_valid_o` and `nbr_beta_sel_o` from flops
-loaded one cycle earlier from the same sources, which keeps the timing at the
-ports. It has not been made, and no third layout has been run.
+The whole engine at its defaults has been laid out hierarchically three times,
+and no attempt was routed. The first two ran on the RTL before its neighbour
+beta outputs were registered, with the earlier constraints. The first stopped
+in clock tree synthesis, where detailed placement could not legalize the input
+and hold buffers near the blocks, and the clock pin then moved to the middle of
+the top edge and the bottom margin widened. The second reached global routing
+with every register-to-register path met and failed setup only on output
+ports, worst -293.0 ps on `nbr_beta_o` from the boundary store's beta tag
+through the window compare and the output select. The clock insertion delay
+took 425 ps of that path, which the output budget of 40 % of the cycle does
+not see. The boundary store now sends `nbr_beta_o`, `nbr_beta_valid_o` and
+`nbr_beta_sel_o` from flops loaded a cycle earlier from the same sources. On
+that RTL and with the current constraints the third attempt met setup and hold
+after global routing, with the worst slacks of the flow's metrics at +11.1 ps
+and +21.9 ps and 11 nets above the maximum slew. After clock tree synthesis its
+worst path had been -46.2 ps at WC from the control's slot counter to
+`chan_rd_en_o`, which the repair in global routing closed. Its detailed routing
+grew past the machine's 23 GB in its first pass on eight threads and was ended
+by the kernel, so it was run again on four threads with a 16 GB swap file.
+The first pass of that run left 19,281 violations, and the run was stopped
+in its second pass, at 6,301 violations with 80 % of it done, when the session
+ended.
 
 `make gate` synthesizes the `layout` top once and simulates its netlist in
 Icarus with the ASAP7 cell models and the project's macro models, in four runs
@@ -302,10 +299,9 @@ shared the machine.
 Release 1.0 has every feature above, and no data corruption or hang is known.
 The VERSION register at 0x074 reads 0x00010000 (major 1, minor 0), and the ID
 register reads 0x41544443. The release is not signed off, because `make pnr`
-has not laid out every unit: the input stage's layout did not finish, and the
-whole engine failed setup on its output ports in the one attempt that reached
-global routing (see Layout and the known issues). The figures below are
-measured on the release RTL unless the row says otherwise.
+does not pass: the input stage has no finished layout, and the whole engine has no routed layout (see
+Layout and the known issues). The figures below are measured on the release
+RTL unless the row says otherwise.
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
@@ -313,10 +309,10 @@ measured on the release RTL unless the row says otherwise.
 | Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
-| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +325.5 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters) | `make synth` |
-| Cells at full size, before placement | none stated | 803,174 cells, among them 91,403 flops and 228 macros | `make synth` |
-| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +134.0 ps at WC, worst hold +25.4 ps at BC). `atd_acs`, the engine's recursion unit with the one-cycle add-compare-select loop, meets them at the engine's defaults (+204.8 ps at WC) after its ports were registered. The input stage met setup after global routing (+5.6 ps at WC), and its detailed routing has not finished. The whole engine, laid out around hardened recursion blocks that pass every criterion (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC), missed setup by 293.0 ps at WC after global routing on its `nbr_beta_o` output ports only, and was not routed | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
-| Routed area | none stated | 970.1 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,095.6 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
+| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +325.5 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters), on the RTL before `irq_o` and the engine's neighbour beta outputs were registered | `make synth` |
+| Cells at full size, before placement | none stated | 803,174 cells, among them 91,403 flops and 228 macros, on the same RTL | `make synth` |
+| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +81.7 ps at WC in `atd_regs`, worst hold +25.4 ps at BC in `atd_xmem`), by the recursion unit `atd_acs` at the engine's defaults (+204.8 ps at WC) and by both hardened recursion blocks (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC). The whole engine around these blocks met setup and hold after global routing (+11.1 ps, TNS 0) and has not been routed, because its detailed routing needs more than the machine's 23 GB. The input stage has not been laid out with the current constraints, and its earlier layout did not finish | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
+| Routed area | none stated | 967.7 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,129.2 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
 | Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (246,440 cells, 26 macros) | `make gate` |
 | RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,496) and branches (891) after exclusions, all 32 cover points hit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M08, M35). M09 and M11 left the table with their lines, and M34 and M35 were drawn in their places | `make mutants` |
@@ -346,18 +342,23 @@ worst path is that loop.
 
 ## Known issues
 
-- The release is not signed off, because `make pnr` has not laid out every
-  unit. `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and
-  `atd_out_stage` at the layout build's sizes pass, and so do the engine's
-  recursion unit and both of its hardened blocks. The input stage's first
-  layout reached detailed routing with +5.6 ps at WC after global routing and
-  was stopped there, unfinished. The whole engine (`make pnr-hier`) missed: its first
-  attempt stopped in clock tree synthesis, and its second reached global
-  routing with -293.0 ps at WC on the `nbr_beta_o` output ports and was
-  stopped in detailed routing. Its register-to-register paths met timing. The
-  fix named under Layout has not been made. The whole reduced top (246,440
-  cells with 26 macros at `ATD_CONFIG=layout`) is larger than the 60,000 cells
-  that take 18 GB here, so it has not been laid out whole.
+- The release is not signed off, because `make pnr` does not pass. The other
+  five units of `PNR_UNITS` at the layout build's sizes, the engine's recursion
+  unit and both hardened recursion blocks pass with the current constraints.
+  The input stage has not been laid out with them, and its one earlier layout
+  was stopped unfinished in detailed routing, with +5.6 ps at WC after global
+  routing. The whole engine (`make pnr-hier`) has been laid out three times
+  and never routed. Its best figures come from the third attempt, on the
+  release RTL: setup and hold met after global routing (+11.1 ps, TNS 0), with
+  detailed routing unfinished because it needs more than 23 GB. The whole reduced top (246,440 cells with 26 macros at
+  `ATD_CONFIG=layout`) is larger than the 60,000 cells that take 18 GB here,
+  so it has not been laid out whole.
+- The engine's `chan_rd_en_o` and `addr_req_o` leave through the issue logic of
+  its control, with +237.2 ps and +290.2 ps at the slow corner in synthesis
+  (`make synth SYNTH_DESIGN=atd_siso`). In the engine's third layout
+  `chan_rd_en_o` was the worst path after clock tree synthesis, at -46.2 ps at
+  WC, and the repair in global routing closed it with +11.1 ps left, so a
+  routed layout can miss there.
 - The gate-level bit-exact job is checked under three seeded power-up draws of
   the flops without reset and of the macro words. This is a sample, not a
   proof that no result depends on power-up state. The run that stays at X
