@@ -480,6 +480,15 @@ class Bench:
         stream = beats_in / (1.0 - min(self.in_gaps, 0.95)) + beats_out / (1.0 - min(self.out_gaps, 0.95))
         return int(8 * (halves * (steps + 4 * params.window_len + 64) + stream)) + 20000
 
+    async def push_job(self, job, seed):
+        # queues a job whose input the test drives itself
+        assert self.model.push(job), f"model refused the push of {describe(job)}"
+        self.records.append(JobRecord(job, seed, self.bound(job)))
+        await self.push_descriptor(job)
+
+    def record(self, job):
+        return next(record for record in self.records if record.job.tag == job.tag)
+
     async def submit(self, block, send=True):
         # the model decodes at once, so only the testbench knows when the descriptor queue is full
         while len(self.records) - self.status_seen >= QUEUE_DEPTH:

@@ -4,7 +4,7 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from dv.tests.top.tb import Bench, JobRecord, Reg, build_id, describe, describe_status, mask_of, run_top
+from dv.tests.top.tb import Bench, Reg, build_id, describe, describe_status, mask_of, run_top
 from dv.tests.top.tb_periph import ABORTED
 
 from atd_model.stream import llr_count  # noqa: E402
@@ -52,12 +52,7 @@ class FillBench(Bench):
         return self.new_job(block_len, **fields)
 
     async def push(self, job):
-        assert self.model.push(job), f"model refused the push of {describe(job)}"
-        self.records.append(JobRecord(job, ("abort fill", job.tag), self.bound(job)))
-        await self.push_descriptor(job)
-
-    def record(self, job):
-        return next(record for record in self.records if record.job.tag == job.tag)
+        await self.push_job(job, ("abort fill", job.tag))
 
     def drive(self, beat):
         dut = self.dut

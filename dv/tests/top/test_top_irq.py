@@ -5,7 +5,7 @@ import pytest
 from cocotb import start_soon
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-from dv.tests.top.tb import Beat, Bench, JobRecord, Reg, build_id, describe, frame_of, run_top
+from dv.tests.top.tb import Beat, Bench, Reg, build_id, describe, frame_of, run_top
 from dv.tests.top.tb_periph import IRQ_CPL, IRQ_STRAY, IRQ_TBL_DONE
 
 LENGTH = 40
@@ -66,12 +66,7 @@ class IrqBench(Bench):
         )
 
     async def push(self, job):
-        assert self.model.push(job), f"model refused the push of {describe(job)}"
-        self.records.append(JobRecord(job, ("irq", job.tag), self.bound(job)))
-        await self.push_descriptor(job)
-
-    def record(self, job):
-        return next(record for record in self.records if record.job.tag == job.tag)
+        await self.push_job(job, ("irq", job.tag))
 
     def model_abort(self, job):
         self.model.abort(job.tag)
