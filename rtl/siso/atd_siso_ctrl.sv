@@ -174,6 +174,8 @@ module atd_siso_ctrl
   logic issue;
   logic fill_win_end;
   pos_t fill_rest_q;
+  logic fill_open_d;
+  logic fill_open_q;
 
   // descriptor of the window entering the rotation
   always_comb begin
@@ -218,7 +220,7 @@ module atd_siso_ctrl
   // The remaining length is counted down in its own register rather than taken as len_q minus
   // fill_off_q, to keep the subtraction out of the issue path to the channel memory.
   assign fill_more = fill_rest_q > 0;
-  assign issue = state_q == StRun && fill_more && (fill_win_q <= slot_q + 1'b1) && issue_ready_i;
+  assign issue = fill_open_q && issue_ready_i;
   assign fill_win_end = fill_idx_q == step_idx_t'(WindowLen - 1) || fill_rest_q == pos_t'(1);
 
   assign chan_rd_en_o = issue;
@@ -230,6 +232,69 @@ module atd_siso_ctrl
   assign issue_idx_o = fill_idx_q;
   assign issue_assign_o = fill_idx_q == '0;
   assign issue_len_o = fill_rest_q >= pos_t'(WindowLen) ? len_t'(WindowLen) : len_t'(fill_rest_q);
+
+  // fill gate of the next cycle
+  // The gate is taken from the values that the control state below loads, and registered so that
+  // the issue to the channel and address memories leaves a flop through one gate. A change to
+  // that update must be made here as well, or FillOpenMatches fails.
+  always_comb begin
+    state_e state_next;
+    win_num_t slot_next;
+    win_num_t fill_win_next;
+    pos_t fill_rest_next;
+    state_next = state_q;
+    slot_next = slot_q;
+    fill_win_next = fill_win_q;
+    fill_rest_next = fill_rest_q;
+    if (half_start_i) begin
+      state_next = inactive ? StIdle : StBase;
+      slot_next = '0;
+      fill_win_next = '0;
+      fill_rest_next = '0;
+    end else if (half_abort_i) begin
+      state_next = StIdle;
+    end else begin
+      unique case (state_q)
+        StBase: state_next = StRel;
+        StRel: state_next = StLimits;
+        StLimits: state_next = StRun;
+        StRun: begin
+          if (retired_i && drained_i) begin
+            state_next = StIdle;
+          end
+        end
+        default: ;
+      endcase
+
+      if (state_q == StLimits) begin
+        fill_rest_next = own_len;
+      end
+
+      if (go && slot_end) begin
+        slot_next = slot_q + 1'b1;
+      end
+
+      if (issue) begin
+        fill_rest_next = fill_rest_q - 1'b1;
+        if (fill_win_end) begin
+          fill_win_next = fill_win_q + 1'b1;
+        end
+      end
+    end
+    fill_open_d = state_next == StRun && fill_rest_next > 0 && fill_win_next <= slot_next + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_open_q <= 1'b0;
+    end else begin
+      fill_open_q <= fill_open_d;
+    end
+  end
+
+  `ATD_ASSERT(FillOpenMatches,
+              fill_open_q == (state_q == StRun && fill_more && fill_win_q <= slot_q + 1'b1), clk_i,
+              rst_ni)
 
   // control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
