@@ -143,7 +143,49 @@ module atd_siso_wbuf
   );
 
   assign {rd_req_addr_o, rd_req_tag_o} = req_out;
-  assign issue_ready_o = !reads_i || (req_count + inflight < ReqCountWidth'(ReqDepth));
+
+  // room for an issue in the next cycle
+  // The queue count and the fill pipeline are taken after this cycle's push, pop and issue, and
+  // the result is registered to keep the count and the sum off the issue path. reads_i changes
+  // only with clear_i, which empties both.
+  logic req_pop;
+  logic [ReqCountWidth-1:0] req_count_next;
+  logic [ReqCountWidth-1:0] inflight_next;
+  logic issue_ready_d;
+  logic issue_ready_q;
+
+  assign req_pop = rd_req_valid_o && rd_req_ready_i;
+
+  always_comb begin
+    if (clear_i) begin
+      req_count_next = '0;
+      inflight_next  = '0;
+    end else begin
+      req_count_next = req_count + ReqCountWidth'(req_push && req_in_ready) -
+          ReqCountWidth'(req_pop);
+      inflight_next = ReqCountWidth'(issue_i);
+      for (int unsigned i = 0; i < Latency; i++) begin
+        inflight_next = inflight_next + ReqCountWidth'(fill_q[i].valid);
+      end
+    end
+  end
+
+  assign issue_ready_d = !reads_i || (req_count_next + inflight_next < ReqCountWidth'(ReqDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_ready_q <= 1'b1;
+    end else begin
+      issue_ready_q <= issue_ready_d;
+    end
+  end
+
+  assign issue_ready_o = issue_ready_q;
+
+  `ATD_ASSERT(IssueReadyMatches,
+              issue_ready_q == (!reads_i || (req_count + inflight < ReqCountWidth'(ReqDepth))),
+              clk_i, rst_ni)
+  `ATD_ASSERT(ReadsHeldWithoutClear, !clear_i |=> $stable(reads_i), clk_i, rst_ni)
 
   // responses
   logic rsp_valid_q;
