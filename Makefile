@@ -166,22 +166,31 @@ formal:
 	  TMPDIR=/tmp sby -f -j $(FORMAL_PAR) --prefix $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
 	done
 
-# synthesis and slow-corner timing on asap7 through the stock OpenROAD flow, of the design
-# that ATD_CONFIG in syn/config.mk names unless SYNTH_DESIGN picks another module. The ldpc
-# decoder's configurations build in their own folder.
+# synthesis and slow-corner timing on asap7 through the stock OpenROAD flow, of both blocks at
+# their full sizes, each in its own folder: the turbo decoder (ATD_CONFIG=full) and the ldpc
+# decoder (ATD_CONFIG=ldpc). ATD_CONFIG on the command line picks one configuration, and
+# SYNTH_DESIGN one module of it, of the turbo decoder unless ATD_CONFIG names the other.
 SYNTH_DESIGN ?=
-SYNTH_HOME = $(BUILD)/synth$(if $(filter ldpc%,$(ATD_CONFIG)),-ldpc)
-ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(CURDIR)/$(SYNTH_HOME) $(if $(SYNTH_DESIGN),DESIGN_NAME=$(SYNTH_DESIGN))
+ifeq ($(origin ATD_CONFIG),command line)
+SYNTH_CONFIGS := $(ATD_CONFIG)
+else ifneq ($(SYNTH_DESIGN),)
+SYNTH_CONFIGS := full
+else
+SYNTH_CONFIGS := full ldpc
+endif
+synth_home = $(BUILD)/synth$(if $(filter ldpc%,$(1)),-ldpc)
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk ATD_CONFIG=$(1) \
+  WORK_HOME=$(CURDIR)/$(call synth_home,$(1)) $(if $(SYNTH_DESIGN),DESIGN_NAME=$(SYNTH_DESIGN))
 
 .PHONY: synth synth-ldpc
-synth-ldpc:
-	$(MAKE) synth ATD_CONFIG=ldpc
+synth: $(addprefix synth-config-,$(SYNTH_CONFIGS))
 
-synth:
+synth-ldpc: synth-config-ldpc
+
+synth-config-%:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME must point at OpenROAD-flow-scripts/flow))
-	TMPDIR=/tmp $(ORFS) synth
-	$(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing \
+	TMPDIR=/tmp $(call ORFS,$*) synth
+	$(call ORFS,$*) run RUN_SCRIPT=$(CURDIR)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_3_synth_timing \
 	  OPENROAD_EXE=$$(command -v sta)
 
 # layout unit by unit through the whole flow, each checked by its reports, the whole engine
@@ -198,7 +207,7 @@ PNR = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 
 .PHONY: pnr gate
 pnr: $(addprefix pnr-,$(PNR_CONFIGS)) $(addprefix pnr-unit-,$(PNR_UNITS)) \
-  $(addprefix pnr-engine-,$(PNR_ENGINE_UNITS)) pnr-hier gate
+  $(addprefix pnr-engine-,$(PNR_ENGINE_UNITS)) pnr-hier gate pnr-ldpc
 
 # a unit alone at the sizes of the layout build, or a part of the engine at its defaults
 pnr-unit-%:
