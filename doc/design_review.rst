@@ -10,7 +10,7 @@ memory networks a registered ready added T1 to T3. No case failed there, so
 these rows record the cases most at risk and what covers them. A review of the
 finished block's outputs, constraints and layout gate added U1 to U3, and a
 review of the engine's registered neighbour outputs added U4, in which no case
-failed.
+failed. U5 and U6 come from the layout runs that followed.
 
 Findings
 --------
@@ -233,6 +233,27 @@ Findings
      - ``BetaValidMatchesSelect``, ``BetaSelMatchesSelect`` and
        ``BetaMatchesSelect`` in every engine and top-level test, and
        ``make throughput``
+   * - U5
+     - ``make synth`` and ``make pnr`` took only the turbo decoder, so they
+       could pass with the LDPC decoder never synthesized at its full size or
+       laid out.
+     - moderate
+     - ``make synth`` synthesizes both blocks at their full sizes, and
+       ``make pnr`` runs ``make pnr-ldpc`` after the turbo decoder's layouts.
+     - ``make synth``, ``make pnr``
+   * - U6
+     - The engine's ``chan_rd_en_o`` and ``addr_req_o`` left through the fill
+       gate's compares and the window buffer's request count, and were left
+       with +14.0 ps at WC after global routing, behind 390 to 490 ps of clock
+       insertion delay.
+     - moderate
+     - The fill gate and the issue ready are flops loaded with their next
+       cycle's value, so both ports leave two flops and an AND gate. Yosys
+       proved the old and new control and window buffer equivalent at window
+       lengths 4 and 16, and the whole engine at (2, 16, 5, 64), outside CI.
+       The engine has not been laid out on this RTL.
+     - ``FillOpenMatches`` and ``IssueReadyMatches`` in every engine and
+       top-level test
 
 LDPC decoder
 ------------

@@ -76,8 +76,8 @@ runs that command.
 | `throughput` | back-to-back 16,384-bit jobs at eight engines (outside CI) |
 | `regress` | the mixed random test at eight engines on more seeds and epochs (`SEEDS`, `EPOCHS`, outside CI) |
 | `accuracy` | fixed-point against floating-point decoding in the model (outside CI) |
-| `synth` | ASAP7 synthesis and timing at the slow corner (outside CI) |
-| `pnr` | layout unit by unit through the OpenROAD flow, then `gate` (outside CI) |
+| `synth` | ASAP7 synthesis and timing at the slow corner of both blocks at their full sizes (outside CI) |
+| `pnr` | layout unit by unit through the OpenROAD flow, then `gate`, then the LDPC decoder's `pnr-ldpc` (outside CI) |
 | `gate` | the reduced top's synthesized netlist in Icarus from X, control outputs and one bit-exact job under three power-up draws (outside CI) |
 | `throughput-ldpc`, `regress-ldpc`, `accuracy-ldpc` | the LDPC decoder's throughput on its reference code, its tests at more epochs, and its bit-true model against floating-point layered decoding (outside CI) |
 | `synth-ldpc`, `pnr-ldpc`, `gate-ldpc` | the LDPC decoder's full-size synthesis, its layout unit by unit, and its layout build's netlist in Icarus from X (outside CI) |
@@ -150,7 +150,10 @@ from an empty HOME on all eight cores, while a layout ran beside it, passed in
 
 `make synth` runs the stock OpenROAD flow for ASAP7 (`FLOW_HOME` must point at
 the flow's `flow` folder) up to its synthesis step and times the netlist with
-OpenSTA at the slow corner. The configuration is `syn/config.mk`, the
+OpenSTA at the slow corner, first for the turbo decoder at its full size
+(`ATD_CONFIG=full`, in `build/synth`) and then for the LDPC decoder at its
+full size (`ATD_CONFIG=ldpc`, in `build/synth-ldpc`, see LDPC decoder).
+`ATD_CONFIG` on the command line selects one of them. The configuration is `syn/config.mk`, the
 constraints are in `syn/constraint.sdc` (clock 1,875 ps, separate minimum and
 maximum delays on every port). With `ATD_ASAP7_MACROS` defined, the RAM
 wrappers build an array from the platform's fakeram7 and fakeregfile macros
@@ -174,7 +177,8 @@ layout build's sizes (`make pnr-unit-<module>`), the engine's recursion unit
 `atd_acs` at the engine's defaults (`make pnr-engine-atd_acs`) and the whole
 engine at its defaults around its two hardened recursion blocks
 (`make pnr-hier`), and then runs `make gate`. It fails when any layout misses
-a criterion. About 60,000 cells take 18 GB here, so the design is laid out
+a criterion. It then lays out the LDPC decoder unit by unit
+(`make pnr-ldpc`, see LDPC decoder). About 60,000 cells take 18 GB here, so the design is laid out
 unit by unit. The smallest top with every unit (2 engines, W = 16, L = 5,
 64-bit blocks, `ATD_CONFIG=layout`) has 246,440 cells, and the engine alone has
 83,953 at its defaults, both above that size. The smaller window, LLR width and
@@ -226,7 +230,8 @@ missing report, figure or line that it cannot parse, and on a failed criterion.
 | Recursion unit `atd_acs` | engine defaults | 14,345 | 1,590.8 µm² | 13,986, 0 | +204.8 ps, +857.9 ps | +79.0 ps, +42.6 ps | 17 min, 5.9 GB | `make pnr-engine-atd_acs` |
 | Forward recursion block `atd_acs_fwd`, routed up to M5 | engine defaults | 14,128 | 1,566.4 µm² | 13,771, 0 | +271.1 ps, +857.7 ps | +66.5 ps, +42.4 ps | 9 min, 5.7 GB | `make pnr-block-atd_acs_fwd` in `make pnr-hier` |
 | Backward recursion block `atd_acs_bwd`, routed up to M5 | engine defaults | 14,880 | 1,653.8 µm² | 14,499, 0 | +261.6 ps, +877.1 ps | +70.6 ps, +42.8 ps | 9 min, 6.0 GB | `make pnr-block-atd_acs_bwd` in `make pnr-hier` |
-| Engine `atd_siso` around the three blocks, third attempt | engine defaults | 52,791 in synthesis, three of them blocks, 79,048 after global routing | 25,271.8 µm² after global routing | not routed: detailed routing stopped unfinished in its second pass, after the first left 19,281 violations | +11.1 ps after global routing, TNS 0 | +21.9 ps after global routing | 29 min up to global routing, then 54 min of detailed routing over two runs at over 23 GB | `make pnr-hier` |
+| Engine `atd_siso` around the three blocks, fourth attempt, RTL before the registered fill gate | engine defaults | 79,048 | 25,271.8 µm² | 72,714, 0 | -63.0 ps (TNS -2,887.6 ps), +573.0 ps | +67.8 ps, +26.2 ps | not kept, the whole `make pnr` took 5.1 h | `make pnr` (`make pnr-hier`) |
+| Engine `atd_siso` around the three blocks, third attempt, same RTL | engine defaults | 52,791 in synthesis, three of them blocks, 79,048 after global routing | 25,271.8 µm² after global routing | not routed: detailed routing stopped unfinished in its second pass, after the first left 19,281 violations | +11.1 ps after global routing, TNS 0 | +21.9 ps after global routing | 29 min up to global routing, then 54 min of detailed routing over two runs at over 23 GB | `make pnr-hier` |
 | Engine `atd_siso` around the three blocks, second attempt, earlier RTL and constraints | engine defaults | 53,557 in synthesis, 71,417 after global routing | 25,331 µm² | not routed: detailed routing stopped when the session that ran it ended | -293.0 ps at WC after global routing (TNS -820.4 ps), BC not reached | not reached | 73 min up to global routing, 2.3 GB | `make pnr-hier` |
 | Engine `atd_siso` around the three blocks, first attempt, earlier RTL and constraints | engine defaults | 53,557 in synthesis, three of them blocks | not reached | not routed: detailed placement failed in clock tree synthesis | not reached | not reached | 2 h 48 min with both blocks, 4.9 GB | `make pnr-hier` on an earlier floorplan |
 | Input stage `atd_in_stage`, earlier constraints, unfinished | 2 engines, W = 16, 64-bit blocks | 33,736 in synthesis, 39,189 after global routing | not reached | not routed: stopped in the fourth pass of detailed routing, with 1,233 violations left after the third | +5.6 ps at WC after global routing, TNS 0, BC not reached | not reached | 81 min up to global routing, then 2 h 24 min of detailed routing at up to 12.5 GB | `make pnr-unit-atd_in_stage` |
@@ -240,32 +245,56 @@ of those units and both blocks pass every criterion. In the recursion unit and
 both blocks the worst path at WC runs between registers, and in the other units
 it starts or ends at a port, whose budget of 40 % of the cycle outside the unit
 is pessimistic for a path between two units. The recursion unit registers
-every port, and the blocks route below M6. A layout of the input stage with the
-current constraints was stopped after placement to give the machine to the
-engine's, so the input stage has no figures under them.
+every port, and the blocks route below M6. The input stage passed every
+criterion with the current constraints in the plain `make pnr` run that then
+failed on the engine (make runs it before the engine and stops at the first
+failure), but that run kept no figures, so its row gives the earlier
+unfinished layout.
 
-The whole engine at its defaults has been laid out hierarchically three times,
-and no attempt was routed. The first two ran on the RTL before its neighbour
-beta outputs were registered, with the earlier constraints. The first stopped
-in clock tree synthesis, where detailed placement could not legalize the input
-and hold buffers near the blocks, and the clock pin then moved to the middle of
-the top edge and the bottom margin widened. The second reached global routing
-with every register-to-register path met and failed setup only on output
-ports, worst -293.0 ps on `nbr_beta_o` from the boundary store's beta tag
-through the window compare and the output select. The clock insertion delay
-took 425 ps of that path, which the output budget of 40 % of the cycle does
-not see. The boundary store now sends `nbr_beta_o`, `nbr_beta_valid_o` and
-`nbr_beta_sel_o` from flops loaded a cycle earlier from the same sources. On
-that RTL and with the current constraints the third attempt met setup and hold
-after global routing, with the worst slacks of the flow's metrics at +11.1 ps
-and +21.9 ps and 11 nets above the maximum slew. After clock tree synthesis its
-worst path had been -46.2 ps at WC from the control's slot counter to
-`chan_rd_en_o`, which the repair in global routing closed. Its detailed routing
-grew past the machine's 23 GB in its first pass on eight threads and was ended
-by the kernel, so it was run again on four threads with a 16 GB swap file.
-The first pass of that run left 19,281 violations, and the run was stopped
-in its second pass, at 6,301 violations with 80 % of it done, when the session
-ended.
+The whole engine at its defaults has been laid out hierarchically four times.
+The first two ran on the RTL before its neighbour beta outputs were registered,
+with the earlier constraints. The first stopped in clock tree synthesis, where
+detailed placement could not legalize the input and hold buffers near the
+blocks, and the clock pin then moved to the middle of the top edge and the
+bottom margin widened. The second reached global routing with every
+register-to-register path met and failed setup only on output ports, worst
+-293.0 ps on `nbr_beta_o`, so the boundary store now sends `nbr_beta_o`,
+`nbr_beta_valid_o` and `nbr_beta_sel_o` from flops loaded a cycle earlier from
+the same sources. On that RTL and with the current constraints the third
+attempt met setup and hold after global routing (+11.1 ps, +21.9 ps) but was
+not routed here, because its detailed routing grew past the machine's 23 GB on
+eight threads. The fourth ran in a plain `make pnr` from a clean checkout of the
+same RTL on an eight-core machine with 24 GB (`PNR_CORES=4`). It routed every
+net with no DRC violation, held hold (+67.8 ps at WC, +26.2 ps at BC) and met
+setup at BC, but missed setup at WC by 63.0 ps (TNS -2,887.6 ps), with
+the worst path between registers, the backward block's outputs counted as
+registers, at +3.0 ps. That run kept no path report.
+
+The same RTL was taken here again up to global routing to read its paths (WC,
+global routing parasitics, after the flow's repair). The register clock tree is
+seven buffers deep, so its insertion delay is 390 to 490 ps at WC and about
+250 ps at BC, while the RAM macros are clocked at about 200 ps. Because the
+SDC credits an input with only 40 ps for hold, every input that reaches a flop
+carries a chain of hold buffers of about the BC insertion delay, which costs
+about 700 ps at WC, and repair puts a second chain at a flop that a shorter
+input path also reaches. These inputs were left with +12.7 ps (`engine_idx_i` to
+the control's done flop through the inactive-engine compare) and +16 to +31 ps
+(`nbr_beta_valid_i` and `nbr_beta_sel_i` to the 512 enables of the received
+beta registers). The outputs lose the insertion delay instead, and were left
+with +14.0 ps (`chan_rd_en_o` and `addr_req_o`) and +87 to +167 ps (the read
+and write request FIFO outputs `rd_req_addr_o`, `rd_req_tag_o` and
+`wr_req_addr_o`, through the read pointer's multiplexer). The path from the
+backward block's `cap_o` through the boundary store into the registered
+`nbr_beta_o` was left with +11.1 ps. Wider sink clusters in clock tree
+synthesis (30 to 60 sinks, 50 to 100 um) made the insertion delay larger,
+not smaller, in trial runs from the placed design.
+
+The control now drives `chan_rd_en_o` and `addr_req_o` from two flops and one
+AND gate: the fill gate and the window buffer's issue ready are each loaded
+with their next cycle's value, and twin assertions check both against the
+functions they replace in every cycle. A layout of the engine with that change
+was started but had not reached detailed routing when these figures were
+written, so the engine has no layout on the current RTL.
 
 `make gate` synthesizes the `layout` top once and simulates its netlist in
 Icarus with the ASAP7 cell models and the project's macro models, in four runs
@@ -299,8 +328,9 @@ shared the machine.
 Release 1.0 has every feature above, and no data corruption or hang is known.
 The VERSION register at 0x074 reads 0x00010000 (major 1, minor 0), and the ID
 register reads 0x41544443. The release is not signed off, because `make pnr`
-does not pass: the input stage has no finished layout, and the whole engine has no routed layout (see
-Layout and the known issues). The figures below are measured on the release
+does not pass: the whole engine misses setup at WC after routing, and two
+units of the LDPC decoder, which `make pnr` now also lays out, stop in clock
+tree synthesis (see Layout, LDPC decoder and the known issues). The figures below are measured on the release
 RTL unless the row says otherwise.
 
 | Figure | Requirement | Measured | Target that measured it |
@@ -309,9 +339,9 @@ RTL unless the row says otherwise.
 | Accuracy, log-MAP, 1,024-bit blocks, BER 1e-4 | within 0.25 dB of floating point | 0.923 dB against 0.883 dB, a gap of 0.039 dB | `make accuracy` |
 | D2 network efficiency, 8 engines, random permutation, K = 16,384 | at least 60 % for the throughput target | 0.889 and 0.905 (reads), 0.901 and 0.912 (writes) on two tables | `test_atd_xmem` in `make test` |
 | Completion bound | every job within the stated bound | held in every job of the bound test | `test_top_bound` in `make test` |
-| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +325.5 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters), on the RTL before `irq_o` and the engine's neighbour beta outputs were registered | `make synth` |
+| Clock, slow corner, before placement, full size | 533 MHz (1,875 ps) | worst setup slack +325.5 ps, TNS 0 (worst path from `paddr_i` into the register file's lock counters), on the RTL before `irq_o`, the engine's neighbour beta outputs and its fill gate were registered | `make synth` |
 | Cells at full size, before placement | none stated | 803,174 cells, among them 91,403 flops and 228 macros, on the same RTL | `make synth` |
-| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +81.7 ps at WC in `atd_regs`, worst hold +25.4 ps at BC in `atd_xmem`), by the recursion unit `atd_acs` at the engine's defaults (+204.8 ps at WC) and by both hardened recursion blocks (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC). The whole engine around these blocks met setup and hold after global routing (+11.1 ps, TNS 0) and has not been routed, because its detailed routing needs more than the machine's 23 GB. The input stage has not been laid out with the current constraints, and its earlier layout did not finish | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
+| Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +81.7 ps at WC in `atd_regs`, worst hold +25.4 ps at BC in `atd_xmem`), by the recursion unit `atd_acs` at the engine's defaults (+204.8 ps at WC) and by both hardened recursion blocks (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC). The whole engine around these blocks was routed with no violation and missed setup at WC by 63.0 ps (TNS -2,887.6 ps) on the RTL before its fill gate was registered, and has no layout on the current RTL. The input stage passed in the same `make pnr` run, whose figures were not kept | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
 | Routed area | none stated | 967.7 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,129.2 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
 | Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (246,440 cells, 26 macros) | `make gate` |
 | RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,496) and branches (891) after exclusions, all 32 cover points hit | `make coverage` |
@@ -323,7 +353,7 @@ before placement. The engine row is one of the eight engines.
 
 | Unit | Module | Cells | Flops | Macros | Worst setup slack | Target that measured it |
 |---|---|---|---|---|---|---|
-| Engine | `atd_siso` | 83,953 | 8,450 | 16 | +165.6 ps | `make synth SYNTH_DESIGN=atd_siso` |
+| Engine, before its fill gate was registered | `atd_siso` | 83,953 | 8,450 | 16 | +165.6 ps | `make synth SYNTH_DESIGN=atd_siso` |
 | Recursion unit of the engine | `atd_acs` | 11,304 | 606 | 0 | +504.1 ps | `make synth SYNTH_DESIGN=atd_acs` |
 | Extrinsic memories and networks | `atd_xmem` | 87,106 | 16,231 | 16 | +556.5 ps | `make synth SYNTH_DESIGN=atd_xmem` |
 | Input stage | `atd_in_stage` | 46,011 | 5,772 | 16 | +164.8 ps | `make synth SYNTH_DESIGN=atd_in_stage` |
@@ -342,23 +372,25 @@ worst path is that loop.
 
 ## Known issues
 
-- The release is not signed off, because `make pnr` does not pass. The other
-  five units of `PNR_UNITS` at the layout build's sizes, the engine's recursion
-  unit and both hardened recursion blocks pass with the current constraints.
-  The input stage has not been laid out with them, and its one earlier layout
-  was stopped unfinished in detailed routing, with +5.6 ps at WC after global
-  routing. The whole engine (`make pnr-hier`) has been laid out three times
-  and never routed. Its best figures come from the third attempt, on the
-  release RTL: setup and hold met after global routing (+11.1 ps, TNS 0), with
-  detailed routing unfinished because it needs more than 23 GB. The whole reduced top (246,440 cells with 26 macros at
-  `ATD_CONFIG=layout`) is larger than the 60,000 cells that take 18 GB here,
-  so it has not been laid out whole.
-- The engine's `chan_rd_en_o` and `addr_req_o` leave through the issue logic of
-  its control, with +237.2 ps and +290.2 ps at the slow corner in synthesis
-  (`make synth SYNTH_DESIGN=atd_siso`). In the engine's third layout
-  `chan_rd_en_o` was the worst path after clock tree synthesis, at -46.2 ps at
-  WC, and the repair in global routing closed it with +11.1 ps left, so a
-  routed layout can miss there.
+- The release is not signed off, because `make pnr` does not pass. Every unit
+  of `PNR_UNITS`, the engine's recursion unit and both hardened recursion
+  blocks pass with the current constraints (the input stage without kept
+  figures, see Layout). The whole engine (`make pnr-hier`) was routed once, on
+  the RTL before its fill gate was registered, with no DRC violation and hold
+  met, and missed setup at WC by 63.0 ps (TNS -2,887.6 ps). Its paths after
+  global routing show why: the register clock tree's insertion delay (390 to
+  490 ps at WC, about 250 ps at BC) puts a hold buffer chain of about 700 ps at
+  WC on every input path into a flop and takes the same delay from every output
+  path, which leaves `engine_idx_i`, `nbr_beta_valid_i` and `nbr_beta_sel_i`
+  into flops, `chan_rd_en_o`, `addr_req_o` and the request FIFO outputs, and the
+  path from the backward block into `nbr_beta_o`, within 12 to 170 ps. Only
+  `chan_rd_en_o` and `addr_req_o` have been changed since (now two flops and an
+  AND gate), and the engine has not been laid out again. The whole reduced top
+  (246,440 cells with 26 macros at `ATD_CONFIG=layout`) is larger than the
+  60,000 cells that take 18 GB here, so it has not been laid out whole.
+- `make pnr` also runs `make pnr-ldpc`, whose units `atd_ldpc_app` and
+  `atd_ldpc_lpu_write` stop in clock tree synthesis (see the LDPC decoder's
+  known issues).
 - The gate-level bit-exact job is checked under three seeded power-up draws of
   the flops without reset and of the macro words. This is a sample, not a
   proof that no result depends on power-up state. The run that stays at X
@@ -503,7 +535,7 @@ The VERSION register reads 0x00000001 (0.1): the block is not released.
 | Clock, slow corner, before placement, full size (`LANES` = 96, L = 8) | 533 MHz (1,875 ps) | worst setup slack +349.0 ps, TNS 0, on the RTL before three units registered their port paths | `make synth-ldpc` |
 | Cells at full size, before placement | none stated | 277,972 cells (38,859 flops) and 104 macros, on the same RTL | `make synth-ldpc` |
 | Gate-level netlist of the layout build (`LANES` = 32, L = 5) | control outputs known from X, one job bit-exact | control outputs known through reset and a profile load, one job of 56 LLRs bit-exact, from X with no power-up values (102,995 cells, 40 macros) | `make gate-ldpc` |
-| Layout, unit by unit at (32, 5) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run yet: every unit has its target and its synthesis figures at (32, 5), and none has been laid out | `make pnr-ldpc-unit-<module>` |
+| Layout, unit by unit at (32, 5) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met by seven of the nine units (worst setup +15.0 ps at WC in `atd_ldpc_regs`, worst hold +20.7 ps at BC in `atd_ldpc_lpu_read`). `atd_ldpc_app` and `atd_ldpc_lpu_write` stop in clock tree synthesis | `make pnr-ldpc-unit-<module>` |
 
 ### Synthesis
 
@@ -584,20 +616,37 @@ few cells around the three parts are in no unit layout.
 Each unit at the layout build's sizes, at the slow corner before placement, from
 the flow's synthesis step of its target:
 
-| Unit | Module | Cells | Flops | Macros | Worst setup slack | Layout | Target |
-|---|---|---|---|---|---|---|---|
-| Decode controller | `atd_ldpc_ctrl` | 3,071 | 625 | 0 | +160.6 ps | not run | `make pnr-ldpc-unit-atd_ldpc_ctrl` |
-| Profile store | `atd_ldpc_prof` | 3,194 | 464 | 16 | +627.2 ps | not run | `make pnr-ldpc-unit-atd_ldpc_prof` |
-| APP memory | `atd_ldpc_app` | 4,261 | 458 | 8 | +768.8 ps | not run | `make pnr-ldpc-unit-atd_ldpc_app` |
-| Output stage | `atd_ldpc_out` | 11,999 | 2,253 | 0 | +674.8 ps | not run | `make pnr-ldpc-unit-atd_ldpc_out` |
-| Input stage | `atd_ldpc_in` | 12,502 | 1,517 | 0 | +478.9 ps | not run | `make pnr-ldpc-unit-atd_ldpc_in` |
-| Layer processor, finalize part | `atd_ldpc_lpu_final` | 14,524 | 1,396 | 0 | +241.1 ps | not run | `make pnr-ldpc-unit-atd_ldpc_lpu_final` |
-| Layer processor, read part | `atd_ldpc_lpu_read` | 14,784 | 2,337 | 4 | +282.2 ps | not run | `make pnr-ldpc-unit-atd_ldpc_lpu_read` |
-| Layer processor, write part | `atd_ldpc_lpu_write` | 23,584 | 3,345 | 4 | +335.2 ps | not run | `make pnr-ldpc-unit-atd_ldpc_lpu_write` |
-| Registers and queues | `atd_ldpc_regs` | 24,765 | 4,198 | 0 | +85.3 ps | not run | `make pnr-ldpc-unit-atd_ldpc_regs` |
+| Unit | Module | Cells | Flops | Macros | Worst setup slack | Target |
+|---|---|---|---|---|---|---|
+| Decode controller | `atd_ldpc_ctrl` | 3,071 | 625 | 0 | +160.6 ps | `make pnr-ldpc-unit-atd_ldpc_ctrl` |
+| Profile store | `atd_ldpc_prof` | 3,194 | 464 | 16 | +627.2 ps | `make pnr-ldpc-unit-atd_ldpc_prof` |
+| APP memory | `atd_ldpc_app` | 4,261 | 458 | 8 | +768.8 ps | `make pnr-ldpc-unit-atd_ldpc_app` |
+| Output stage | `atd_ldpc_out` | 11,999 | 2,253 | 0 | +674.8 ps | `make pnr-ldpc-unit-atd_ldpc_out` |
+| Input stage | `atd_ldpc_in` | 12,502 | 1,517 | 0 | +478.9 ps | `make pnr-ldpc-unit-atd_ldpc_in` |
+| Layer processor, finalize part | `atd_ldpc_lpu_final` | 14,524 | 1,396 | 0 | +241.1 ps | `make pnr-ldpc-unit-atd_ldpc_lpu_final` |
+| Layer processor, read part | `atd_ldpc_lpu_read` | 14,784 | 2,337 | 4 | +282.2 ps | `make pnr-ldpc-unit-atd_ldpc_lpu_read` |
+| Layer processor, write part | `atd_ldpc_lpu_write` | 23,584 | 3,345 | 4 | +335.2 ps | `make pnr-ldpc-unit-atd_ldpc_lpu_write` |
+| Registers and queues | `atd_ldpc_regs` | 24,765 | 4,198 | 0 | +85.3 ps | `make pnr-ldpc-unit-atd_ldpc_regs` |
 
-The layouts run one at a time behind the turbo decoder's, and none had started
-when these figures were written.
+Each unit laid out, one at a time with `PNR_CORES=4` beside other layouts on
+this eight-core machine. The wall time is the sum of the flow's steps.
+
+| Unit | Cells | Area | Routed nets, DRC | Setup WNS, WC and BC | Worst hold, WC and BC | Wall time, peak memory |
+|---|---|---|---|---|---|---|
+| `atd_ldpc_ctrl` | 5,085 | 584.9 µm² | 4,933, 0 | +79.4 ps, +237.1 ps | +26.2 ps, +26.2 ps | 10 min, 2.5 GB |
+| `atd_ldpc_prof` | 7,881 | 5,169.2 µm² | 7,078, 0 | +220.6 ps, +562.7 ps | +68.1 ps, +30.4 ps | 17 min, 4.7 GB |
+| `atd_ldpc_out` | 17,062 | 2,085.9 µm² | 16,583, 0 | +241.9 ps, +667.8 ps | +60.3 ps, +24.6 ps | 33 min, 5.6 GB |
+| `atd_ldpc_in` | 16,232 | 1,872.1 µm² | 15,859, 0 | +271.6 ps, +786.3 ps | +64.3 ps, +29.2 ps | 26 min, 4.9 GB |
+| `atd_ldpc_lpu_final` | 19,225 | 2,201.2 µm² | 19,002, 0 | +152.2 ps, +273.2 ps | +70.0 ps, +33.3 ps | 40 min, 5.6 GB |
+| `atd_ldpc_lpu_read` | 25,101 | 3,939.2 µm² | 24,876, 0 | +33.2 ps, +219.5 ps | +60.2 ps, +20.7 ps | 43 min, 7.1 GB |
+| `atd_ldpc_regs` | 28,532 | 3,837.8 µm² | 27,545, 0 | +15.0 ps, +209.8 ps | +83.1 ps, +35.5 ps | 100 min, 9.1 GB |
+| `atd_ldpc_app` | not reached | | | | | stopped in clock tree synthesis after 3,195 hold buffers, at the limit of half the instances |
+| `atd_ldpc_lpu_write` | not reached | | | | | stopped in clock tree synthesis at 40 % utilization, where detailed placement could not legalize 11,963 hold buffers. It now has 25 %, which has not been laid out |
+
+Each passing unit passes every criterion. `atd_ldpc_regs` was laid out on the
+RTL in which a register file's input-to-output paths (from the profile store's
+lock and state to its write strobes and `pslverr_o`) had synthesis slacks from
++85.3 ps, and met timing after routing with +15.0 ps.
 
 `make gate-ldpc` synthesizes the top of the layout build and simulates its
 netlist in Icarus with the ASAP7 cell models and the project's macro models, in
@@ -616,9 +665,14 @@ synthesis, at a peak of 1.2 GB, on the RTL of an earlier commit (edb26e9).
 
 ### Known issues
 
-- The block is not released: the VERSION register reads 0.1. Its layouts at
-  the layout build's sizes are not all done (see Layout and gate level), and a
-  release needs every unit laid out to the criteria.
+- The block is not released: the VERSION register reads 0.1. Two of its unit
+  layouts fail in clock tree synthesis (see Layout and gate level), so
+  `make pnr-ldpc` and with it `make pnr` fail. `atd_ldpc_app`, with 8 macros in
+  4,261 cells, needs more hold buffers than half its instances, because its
+  macros are clocked earlier than its flops. `atd_ldpc_lpu_write` could not
+  legalize 11,963 hold buffers at 40 % utilization, and its layout at 25 % has
+  not been run. The layer processor's check memory and lane mask are in no unit
+  layout, because the processor is laid out as its three parts.
 - The formal proofs of the controller use a free layer processor with delays
   of at most two cycles per event and profiles of 2 to 6 entries on 4 columns,
   so they never reach the 64-entry in-flight limit or columns from 4 up. The
