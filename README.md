@@ -315,7 +315,9 @@ X in unwritten state passes through gates whose RTL ignores it (the engine's
 branch sum in the first half, which the RTL sets to zero, and its forward
 metric load), so the netlist would show X where the hardware result is defined.
 Every macro word read before it is written is logged. All four runs pass on the
-netlist of the release RTL (246,440 cells, 26 macros). In each draw 24,423 of
+netlist of the current RTL (246,491 cells, 26 macros, 38 min 44 s beside two
+layouts and a test run); the counts below were taken on the release RTL before
+the fill gate change (246,440 cells). In each draw 24,423 of
 the 24,900 flops without reset are still X after the table load, no macro word
 is X, and 40 words of the window buffers' response arrays are read before any
 write. These reads fall in the job's first half, in which the response arrays
@@ -343,7 +345,7 @@ RTL unless the row says otherwise.
 | Cells at full size, before placement | none stated | 803,174 cells, among them 91,403 flops and 228 macros, on the same RTL | `make synth` |
 | Clock after layout, every unit laid out | 1,875 ps at WC and BC, setup and hold | met by `atd_ilv`, `atd_xmem`, `atd_iter_ctrl`, `atd_regs` and `atd_out_stage` (worst setup +81.7 ps at WC in `atd_regs`, worst hold +25.4 ps at BC in `atd_xmem`), by the recursion unit `atd_acs` at the engine's defaults (+204.8 ps at WC) and by both hardened recursion blocks (`atd_acs_fwd` +271.1 ps, `atd_acs_bwd` +261.6 ps at WC). The whole engine around these blocks was routed with no violation and missed setup at WC by 63.0 ps (TNS -2,887.6 ps) on the RTL before its fill gate was registered, and has no layout on the current RTL. The input stage passed in the same `make pnr` run, whose figures were not kept | `make pnr-unit-<module>`, `make pnr-engine-atd_acs`, `make pnr-hier` |
 | Routed area | none stated | 967.7 µm² (`atd_ilv`), 1,846.8 µm² (`atd_xmem`), 1,770.6 µm² (`atd_iter_ctrl`), 4,129.2 µm² (`atd_regs`), 2,045.2 µm² (`atd_out_stage`) and 1,590.8 µm² (`atd_acs`). The whole design has not been laid out | `make pnr-unit-<module>`, `make pnr-engine-atd_acs` |
-| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (246,440 cells, 26 macros) | `make gate` |
+| Gate-level netlist of the reduced top | control outputs known from X, one job bit-exact | control outputs known through reset and a whole job, the job bit-exact under three power-up draws of the flops left unknown and of the macro words (246,491 cells with the registered fill gate, 26 macros) | `make gate` |
 | RTL coverage over all tests | 90 % of lines and branches | 100 % of lines (2,550) and branches (917) after exclusions, all 32 cover points hit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 27 killed, 1 proved equivalent (M12), 2 waived (M08, M35). M09 and M11 left the table with their lines, and M34 and M35 were drawn in their places | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress within a bound | 25 tasks proved, one of them bounded (write network at four engines, depth 6, beside its unbounded proof), and one bounded search that shows the read offer bound of 4 cycles is reached at two engines. Both networks are proved at two, four and eight engines, their count checks at two and four | `make formal` |
