@@ -379,15 +379,11 @@ worst path is that loop.
   blocks pass with the current constraints (the input stage without kept
   figures, see Layout). The whole engine (`make pnr-hier`) was routed once, on
   the RTL before its fill gate was registered, with no DRC violation and hold
-  met, and missed setup at WC by 63.0 ps (TNS -2,887.6 ps). Its paths after
-  global routing show why: the register clock tree's insertion delay (390 to
-  490 ps at WC, about 250 ps at BC) puts a hold buffer chain of about 700 ps at
-  WC on every input path into a flop and takes the same delay from every output
-  path, which leaves `engine_idx_i`, `nbr_beta_valid_i` and `nbr_beta_sel_i`
-  into flops, `chan_rd_en_o`, `addr_req_o` and the request FIFO outputs, and the
-  path from the backward block into `nbr_beta_o`, within 12 to 170 ps. Only
-  `chan_rd_en_o` and `addr_req_o` have been changed since (now two flops and an
-  AND gate), and the engine has not been laid out again. The whole reduced top
+  met, and missed setup at WC by 63.0 ps (TNS -2,887.6 ps). Its input paths
+  into flops, its output paths and the path from the backward block into
+  `nbr_beta_o` are all tight behind the register clock tree's insertion delay
+  (see Layout). Only `chan_rd_en_o` and `addr_req_o` have been changed since,
+  and the engine has not been laid out again. The whole reduced top
   (246,440 cells with 26 macros at `ATD_CONFIG=layout`) is larger than the
   60,000 cells that take 18 GB here, so it has not been laid out whole.
 - `make pnr` also runs `make pnr-ldpc`, whose units `atd_ldpc_app` and
@@ -643,7 +639,7 @@ this eight-core machine. The wall time is the sum of the flow's steps.
 | `atd_ldpc_lpu_read` | 25,101 | 3,939.2 µm² | 24,876, 0 | +33.2 ps, +219.5 ps | +60.2 ps, +20.7 ps | 43 min, 7.1 GB |
 | `atd_ldpc_regs` | 28,532 | 3,837.8 µm² | 27,545, 0 | +15.0 ps, +209.8 ps | +83.1 ps, +35.5 ps | 100 min, 9.1 GB |
 | `atd_ldpc_app` | not reached | | | | | stopped in clock tree synthesis after 3,195 hold buffers, at the limit of half the instances |
-| `atd_ldpc_lpu_write` | not reached | | | | | stopped in clock tree synthesis at 40 % utilization, where detailed placement could not legalize 11,963 hold buffers. It now has 25 %, which has not been laid out |
+| `atd_ldpc_lpu_write` | not reached | | | | | stopped in clock tree synthesis at 40 % utilization, where detailed placement could not legalize 11,963 hold buffers. A trial at 25 % stopped in clock tree synthesis at the limit of half the instances as hold buffers, so the unit keeps the common 40 % |
 
 Each passing unit passes every criterion. `atd_ldpc_regs` was laid out on the
 RTL in which a register file's input-to-output paths (from the profile store's
@@ -670,11 +666,12 @@ synthesis, at a peak of 1.2 GB, on the RTL of an earlier commit (edb26e9).
 - The block is not released: the VERSION register reads 0.1. Two of its unit
   layouts fail in clock tree synthesis (see Layout and gate level), so
   `make pnr-ldpc` and with it `make pnr` fail. `atd_ldpc_app`, with 8 macros in
-  4,261 cells, needs more hold buffers than half its instances, because its
-  macros are clocked earlier than its flops. `atd_ldpc_lpu_write` could not
-  legalize 11,963 hold buffers at 40 % utilization, and its layout at 25 % has
-  not been run. The layer processor's check memory and lane mask are in no unit
-  layout, because the processor is laid out as its three parts.
+  4,261 cells, needs more hold buffers than half its instances, for a reason
+  not yet read from its paths. `atd_ldpc_lpu_write` could not legalize 11,963
+  hold buffers at 40 % utilization, and at 25 % it reached the limit of hold
+  buffers instead (12,701 inserted). The layer processor's check memory and
+  lane mask are in no unit layout, because the processor is laid out as its
+  three parts.
 - The formal proofs of the controller use a free layer processor with delays
   of at most two cycles per event and profiles of 2 to 6 entries on 4 columns,
   so they never reach the 64-entry in-flight limit or columns from 4 up. The
