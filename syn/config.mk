@@ -81,11 +81,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # place and route
 export CORE_UTILIZATION = 40
-# The ldpc write part takes about half its instance count again as hold buffers on its macro
-# read data in clock tree synthesis, which detailed placement could not legalize at 40 %.
-ifeq ($(DESIGN_NAME),atd_ldpc_lpu_write)
-export CORE_UTILIZATION = 25
-endif
 export PLACE_DENSITY = 0.60
 export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(ATD_ROOT)/syn/repair_timing.tcl
